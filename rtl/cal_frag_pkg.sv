@@ -6,9 +6,6 @@ package cal_frag_pkg;
   // SIZES
   localparam int unsigned FRAG_BANK_ROWS = FRAG_SETS / 2;
   localparam int unsigned FRAG_ROW_WIDTH = FRAG_SET_WIDTH - 1;
-  localparam int unsigned FRAG_WAY_WIDTH = 2;
-  localparam int unsigned FRAG_INDEX_WIDTH = FRAG_SET_WIDTH + FRAG_WAY_WIDTH;
-  localparam int unsigned FRAG_GEN_WIDTH = 5;
   localparam int unsigned FRAG_BYTE_WIDTH = FRAG_LEN_WIDTH + 1;  // offset * 8 + payload length
   localparam int unsigned FRAG_TICK_WIDTH = 17;  // one bit wider than FRAG_TIMEOUT
   localparam int unsigned FRAG_COUNT_WIDTH = 4;  // ranges held, 0 to FRAG_RANGES
@@ -50,21 +47,6 @@ package cal_frag_pkg;
   } cal_frag_state_t;
 
   localparam int unsigned FRAG_STATE_WIDTH = $bits(cal_frag_state_t);
-
-  typedef struct packed {
-    logic [FRAG_INDEX_WIDTH-1:0] index;
-    logic [FRAG_GEN_WIDTH-1:0]   gen;
-  } cal_frag_tag_t;
-
-  // Result RAM word
-  // A field named queue only makes Verilator rename the symbol in its generated C++.
-  // verilator lint_off SYMRSVDWORD
-  typedef struct packed {
-    logic [ACTION_WIDTH-1:0] action;
-    logic [QUEUE_WIDTH-1:0]  queue;
-    cal_exc_e                exception;
-  } cal_frag_result_t;
-  // verilator lint_on SYMRSVDWORD
 
   localparam int unsigned FRAG_RESULT_WIDTH = $bits(cal_frag_result_t);
 

@@ -61,6 +61,9 @@ package cal_pkg;
   localparam int unsigned FRAG_LEN_WIDTH = 16;  // bytes
   localparam int unsigned FRAG_ID_WIDTH = 32;
   localparam int unsigned FRAG_KEY_WIDTH = 2 * IP_ADDR_WIDTH + FRAG_ID_WIDTH + 8 + 8;
+  localparam int unsigned FRAG_WAY_WIDTH = 2;
+  localparam int unsigned FRAG_INDEX_WIDTH = FRAG_SET_WIDTH + FRAG_WAY_WIDTH;
+  localparam int unsigned FRAG_GEN_WIDTH = 5;
 
   // HASHES
   localparam int unsigned HASH_WIDTH = 32;
@@ -210,6 +213,21 @@ package cal_pkg;
     logic                    epoch;     // rule set epoch sampled at S0
   } cal_sideband_t;
 
+  // Names the series entry that a first fragment's result is written back to
+  typedef struct packed {
+    logic [FRAG_INDEX_WIDTH-1:0] index;
+    logic [FRAG_GEN_WIDTH-1:0]   gen;
+  } cal_frag_tag_t;
+
+  // A field named queue only makes Verilator rename the symbol in its generated C++.
+  // verilator lint_off SYMRSVDWORD
+  typedef struct packed {
+    logic [ACTION_WIDTH-1:0] action;
+    logic [QUEUE_WIDTH-1:0]  queue;
+    cal_exc_e                exception;
+  } cal_frag_result_t;
+  // verilator lint_on SYMRSVDWORD
+
   // RESULTS
   typedef struct packed {
     logic                        no_match;
@@ -286,7 +304,8 @@ package cal_pkg;
   localparam logic [APB_ADDR_WIDTH-1:0] REG_RULE_CMD = 12'h23C;
   localparam logic [APB_ADDR_WIDTH-1:0] REG_RULE_STATUS = 12'h240;
   localparam logic [APB_ADDR_WIDTH-1:0] REG_UPDATE_CYCLES = 12'h244;
-  localparam logic [APB_ADDR_WIDTH-1:0] REG_COUNTER0 = 12'h400;  // one word per counter
+  localparam logic [APB_ADDR_WIDTH-1:0] REG_COUNTER0 = 12'h400;  // low word, high word at +4
+  localparam int unsigned COUNTER_STRIDE = 8;
 
   localparam int unsigned RSS_KEY_WORDS = RSS_KEY_WIDTH / 32;
   localparam int unsigned RSS_TABLE_WORDS = RSS_TABLE_ENTRIES / 4;
