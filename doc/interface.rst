@@ -226,7 +226,7 @@ The series key is, in this byte order: source address (16 bytes), destination ad
 Exceptions
 ----------
 
-Every condition met on the walk is collected, together with the MAC error flag, and the lowest nonzero code wins. A header that the walk did not reach raises nothing. The version, IHL and length checks of an IP header that the walk reaches are made even when the rest of that header is cut. An inner IPv4 header with a bad version that runs past byte 127 therefore raises ``BAD_IP``, while one cut by ``hdr_frame_len`` raises ``TRUNCATED``.
+Every condition met on the walk is collected, together with the MAC error flag, and the lowest nonzero code wins. A header that the walk did not reach raises nothing.
 
 .. list-table::
    :header-rows: 1
@@ -269,9 +269,71 @@ Every condition met on the walk is collected, together with the MAC error flag, 
      - ``FRAG_TIMEOUT``
      - the fragment was parked when its series timed out
 
-Codes 1 to 5 come from the parser. ``TRUNCATED`` wins over ``L4_BEYOND`` when a header is cut by both limits. The bytes that the parser must read are exactly those listed under Header Parsing, so ``L4_BEYOND`` applies to the outer headers whatever the key profile and RSS field set, and to the inner headers only for a port that uses them. Codes 6 to 10 come from the fragment table and apply only to headers without a parser exception.
+Codes 1 to 5 come from the parser. The bytes that the parser must read are exactly those listed under Header Parsing, so ``L4_BEYOND`` applies to the outer headers whatever the key profile and RSS field set, and to the inner headers only for a port that uses them. Codes 6 to 10 come from the fragment table.
 
 A header with a nonzero code never looks up the cache. Its key and RSS tuple are not used.
+
+Cut headers
+~~~~~~~~~~~
+
+A header is cut by the frame when it ends past ``hdr_frame_len``, and cut by the window when its last byte lies at index 128 or above. The walk stops at a cut header. The header raises ``TRUNCATED`` when it is cut by the frame, whether or not it is also cut by the window, and ``L4_BEYOND`` when it is cut by the window alone.
+
+When the field that gives a header's length lies at index 128 or above, the header is taken at its minimum length. That is 20 bytes for IPv4 and 8 bytes for a Hop-by-Hop, Routing or Destination Options header, and an Ethernet header ends with the first EtherType or TPID that lies there. An Options header that starts at byte 128 is therefore cut by the frame when ``hdr_frame_len`` is below 136, and by the window alone otherwise.
+
+The version, IHL and length checks of an IP header that the walk reaches are made even when the rest of that header is cut, but only when the bytes they read lie below index 128. A check on bytes at index ``hdr_frame_len`` or above never shows, because the header is then cut by the frame and ``TRUNCATED`` is lower. An inner IPv4 header with a bad version at byte 124 that runs past byte 127 therefore raises ``BAD_IP``, while one cut by ``hdr_frame_len`` raises ``TRUNCATED``. An IP header at byte 128 gets no version or length check.
+
+Precedence
+~~~~~~~~~~
+
+Two rules decide every case. The walk stops at the first cut header, at an IP header with a bad version or IHL, and at an unsupported header, so nothing after these raises a code. Among the codes raised, the lowest wins. The IPv4 total length and IPv6 payload length checks do not stop the walk, so they are the only ``BAD_IP`` conditions that can meet a code from a later header. The table lists every pair of parser codes that can meet on one frame, on either level.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 12 63 25
+
+   * - Codes
+     - Where they meet
+     - Reported
+   * - 1 and 2 to 5
+     - any frame with ``hdr_mac_error`` set. The walk runs as usual
+     - ``MAC_ERROR``
+   * - 2 and 3
+     - one IP header with a bad version, IHL or length that is also cut by the frame
+     - ``TRUNCATED``
+   * - 2 and 3
+     - a failed IP length check, and a later header cut by the frame (the L4 header, the tunnel headers or any inner header)
+     - ``TRUNCATED``
+   * - 2 and 4
+     - one header cut by both the frame and the window, for example an inner IPv4 header at byte 128 with ``hdr_frame_len`` below 148. Two different headers cannot meet, because the walk stops at the first cut one
+     - ``TRUNCATED``
+   * - 2 and 5
+     - a third VLAN TPID, or a next header value that names a fifth Options header or a second Fragment header, inside a header that is cut by the frame. The walk stops at the cut header and does not reach the unsupported one
+     - ``TRUNCATED``
+   * - 3 and 4
+     - one inner IP header whose checked bytes lie below index 128 and which is cut by the window alone
+     - ``BAD_IP``
+   * - 3 and 4
+     - a failed IP length check, and a later header cut by the window alone, for example an outer IPv6 header with a payload length past the frame and an inner IPv4 header at byte 128 with ``hdr_frame_len`` of 148 or more
+     - ``BAD_IP``
+   * - 3 and 5
+     - a failed IP length check, and a later unsupported header in the same extension chain or at the inner level
+     - ``BAD_IP``
+
+``L4_BEYOND`` and ``UNSUPPORTED`` cannot meet. The walk reaches an unsupported header only after reading every earlier header inside the window, and it stops there.
+
+Fragment codes
+~~~~~~~~~~~~~~
+
+The fragment table checks a fragment at D in this order: set full, overlap, range full, park pool full. A fragment refused by one check changes nothing and goes through no later one. The lowest code wins here as well:
+
+* ``FRAG_OVERLAP`` and ``FRAG_RANGE_FULL`` meet when a range overlaps a recorded one and the series already holds 8 ranges. ``FRAG_OVERLAP`` is reported.
+* ``FRAG_SET_FULL`` meets neither, because a fragment without a series has no ranges to compare.
+* ``FRAG_PARK_FULL`` applies only to a fragment that passed the three checks before it.
+* ``FRAG_TIMEOUT`` goes only to a parked fragment, which passed every check when it was parked.
+
+A header with a parser code keeps it and never gets a fragment code. A first fragment with a parser code other than ``MAC_ERROR`` still goes through the checks. When it passes them its range is recorded and its code is written back to the series, and otherwise the series is unchanged. Its own result carries the parser code either way.
+
+A non-first fragment without a parser code whose series holds a parser code from its first fragment goes through its own checks first. It gets code 6, 7, 8 or 9 when one applies, even though the series code is lower, and otherwise the series code. A parked fragment whose series times out gets ``FRAG_TIMEOUT`` whatever the series holds.
 
 Flow Key
 --------
@@ -642,10 +704,15 @@ Every access completes in its first access-phase cycle, except a ``RULE_CMD`` wr
      - [31:0] cycles from U to commit of the last committed update
      - RO
      - 0
-   * - 0x400 + 4c
-     - ``COUNTER0`` to ``COUNTER11``
-     - [31:0] event count c
-     - RO
+   * - 0x400 + 8c
+     - ``COUNTER0_LO`` to ``COUNTER11_LO``
+     - [31:0] bits [31:0] of counter c
+     - RW
+     - 0
+   * - 0x404 + 8c
+     - ``COUNTER0_HI`` to ``COUNTER11_HI``
+     - [31:0] high-word latch of counter c on read, bits [63:32] of counter c on write
+     - RW
      - 0
 
 The addresses from 0x030 to 0x12F that are not listed above are unmapped, like every other address not in the table.
@@ -657,7 +724,13 @@ The reset words of ``RSS_KEY0`` to ``RSS_KEY9``, and of ``CACHE_KEY0`` to ``CACH
 Counters
 ~~~~~~~~
 
-Counters are 32 bits and wrap. A write of 1 to ``CTRL[1]`` clears them all in the cycle in which the write completes, and an event in that cycle is lost.
+Every event counter is 64 bits and wraps. Counter c (0 to 11) has its low word ``COUNTERc_LO`` at 0x400 + 8c and its high word ``COUNTERc_HI`` at 0x404 + 8c. Each counter has its own high-word latch, which reset clears.
+
+* A read of ``COUNTERc_LO`` returns bits [31:0] of counter c and, in the same cycle, copies bits [63:32] into the latch of counter c. A read of ``COUNTERc_HI`` returns the latch. A read of the low word followed by a read of the high word therefore gives one consistent 64-bit value, the count at the start of the cycle in which the low word read completes. An event in that cycle is counted but is not part of the value read.
+* A write to ``COUNTERc_LO`` sets bits [31:0] and keeps bits [63:32], and a write to ``COUNTERc_HI`` sets bits [63:32] and keeps bits [31:0], so software can preload a counter. An event of counter c in the cycle in which such a write completes is lost. The written word takes the written value, and the other word keeps its value from before that cycle.
+* A write of 1 to ``CTRL[1]`` clears every counter in the cycle in which the write completes, and an event in that cycle is lost.
+* Writes and the clear do not change the latches. A read of ``COUNTERc_HI`` after a write to it returns the latch, not the written value.
+* A write with ``pstrb`` other than 4'b1111 completes with ``pslverr`` and changes neither the counter nor the latch.
 
 .. list-table::
    :header-rows: 1
@@ -739,6 +812,12 @@ Concurrent Requests
      - APB serializes them. A write after a commit goes to the new shadow copy and gets ``pslverr`` until ``rss_shadow_free`` is high. A write before a commit is in the copy that the commit makes active
    * - a counter clear and an event in one cycle
      - the event is lost
+   * - a ``COUNTERc_LO`` or ``COUNTERc_HI`` write and an event of counter c in one cycle
+     - the event is lost. The written word takes the written value and the other word keeps its value from before that cycle
+   * - a ``COUNTERc_LO`` read and an event of counter c in one cycle
+     - the read returns, and the latch takes, the count before the event. The event is counted
+   * - a counter write or clear between a ``COUNTERc_LO`` read and a ``COUNTERc_HI`` read
+     - the high word read returns the latch taken at the low word read
    * - a ``DEFAULT_ACTION`` or ``EXCEPTION_ACTION`` write and headers in flight
      - order free for those headers
    * - a cache hash key write while enabled or not empty
