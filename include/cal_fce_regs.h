@@ -28,7 +28,9 @@
 #define CAL_REG_RULE_STATUS        0x240u
 #define CAL_REG_UPDATE_CYCLES      0x244u
 #define CAL_REG_COUNTER0           0x400u
-#define CAL_REG_COUNTER(n)         (CAL_REG_COUNTER0 + 4u * (unsigned)(n))
+#define CAL_COUNTER_STRIDE         8u
+#define CAL_REG_COUNTER_LO(n)      (CAL_REG_COUNTER0 + CAL_COUNTER_STRIDE * (unsigned)(n))
+#define CAL_REG_COUNTER_HI(n)      (CAL_REG_COUNTER_LO(n) + 4u)
 
 /* SIZES */
 #define CAL_NUM_PORTS              4u
@@ -190,7 +192,13 @@ enum cal_exception {
   CAL_EXC_FRAG_TIMEOUT    = 10
 };
 
-/* COUNTERn index */
+/* COUNTERn_LO and COUNTERn_HI
+ * Read LO first. The LO read latches bits [63:32], and the HI read returns that latch, so the
+ * pair is one 64-bit count. Both words are writable to preload a counter.
+ */
+#define CAL_COUNTER_WIDTH          64u
+
+/* Counter index */
 enum cal_counter {
   CAL_COUNT_HIT          = 0,
   CAL_COUNT_MISS         = 1,

@@ -77,7 +77,7 @@ package cal_pkg;
   // APB
   localparam int unsigned APB_ADDR_WIDTH = 12;
   localparam int unsigned APB_DATA_WIDTH = 32;
-  localparam int unsigned COUNTER_WIDTH = 32;
+  localparam int unsigned COUNTER_WIDTH = 64;
 
   // ENCODINGS
   typedef enum logic [1:0] {
