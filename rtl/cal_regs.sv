@@ -53,6 +53,8 @@ module cal_regs
   localparam int unsigned PortIndexWidth = $clog2(NUM_PORTS);
   localparam int unsigned RuleValueIndexWidth = $clog2(RULE_VALUE_WORDS);
   localparam int unsigned CounterIndexWidth = $clog2(NUM_COUNTERS);
+  localparam int unsigned CounterStrideBits = $clog2(COUNTER_STRIDE);
+  localparam int unsigned CounterWordWidth = COUNTER_WIDTH / 2;
   localparam int unsigned RuleValuePadWidth = RULE_VALUE_WORDS * APB_DATA_WIDTH - KEY_WIDTH;
   localparam int unsigned RuleValueLastBits = APB_DATA_WIDTH - RuleValuePadWidth;
   localparam logic [3:0] StrobeAll = 4'b1111;
@@ -102,6 +104,7 @@ module cal_regs
   logic [PortIndexWidth-1:0] port_index;
   logic [RuleValueIndexWidth-1:0] rule_value_index;
   logic [CounterIndexWidth-1:0] counter_index;
+  logic counter_high;
   logic [APB_DATA_WIDTH-1:0] read_value;
   logic [APB_ADDR_WIDTH-1:0] address_q;
   logic write_q;
@@ -118,7 +121,11 @@ module cal_regs
   logic command_wait_q;
   logic counters_clear;
   logic [NUM_COUNTERS-1:0] counter_event;
+  logic [NUM_COUNTERS-1:0] counter_write_low;
+  logic [NUM_COUNTERS-1:0] counter_write_high;
+  logic [NUM_COUNTERS-1:0] counter_read_low;
   logic [NUM_COUNTERS-1:0][COUNTER_WIDTH-1:0] counter_q;
+  logic [NUM_COUNTERS-1:0][CounterWordWidth-1:0] counter_latch_q;  // high word at the LO read
   logic [RULE_VALUE_WORDS*APB_DATA_WIDTH-1:0] rule_value_padded;
 
   // ADDRESS DECODE
@@ -144,7 +151,8 @@ module cal_regs
   assign counter_offset = address_q - REG_COUNTER0;
   assign port_index = port_cfg_offset[2+:PortIndexWidth];
   assign rule_value_index = rule_value_offset[2+:RuleValueIndexWidth];
-  assign counter_index = counter_offset[2+:CounterIndexWidth];
+  assign counter_index = counter_offset[CounterStrideBits+:CounterIndexWidth];
+  assign counter_high = counter_offset[2];
 
   assign select_id = (address_q == REG_ID);
   assign select_ctrl = (address_q == REG_CTRL);
@@ -166,10 +174,10 @@ module cal_regs
   assign select_rule_status = (address_q == REG_RULE_STATUS);
   assign select_update_cycles = (address_q == REG_UPDATE_CYCLES);
   assign select_counter = address_aligned && (address_q >= REG_COUNTER0) &&
-      (32'(counter_offset) < NUM_COUNTERS * 4);
+      (32'(counter_offset) < NUM_COUNTERS * COUNTER_STRIDE);
 
   assign select_read_only = select_id || select_status || select_rule_status ||
-      select_update_cycles || select_counter;
+      select_update_cycles;
   assign select_local = select_id || select_ctrl || select_status || select_vxlan_port ||
       select_port_cfg || select_default_action || select_exception_action ||
       select_frag_timeout || select_frag_prescale || select_rule_value || select_rule_info ||
@@ -319,16 +327,43 @@ module cal_regs
   assign counter_event[COUNT_PROBE]        = events.probe;
   assign counter_event[COUNT_STALL]        = events.stall;
 
-  // An event in the clear cycle is dropped.
+  // A clear or a word write in the cycle of an event drops the event.
   assign counters_clear                    = local_write && select_ctrl && pwdata[CtrlClearBit];
+
+  for (genvar counter = 0; counter < NUM_COUNTERS; counter++) begin : g_counter_access
+    assign counter_write_low[counter] = local_write && select_counter &&
+        (32'(counter_index) == counter) && !counter_high;
+    assign counter_write_high[counter] = local_write && select_counter &&
+        (32'(counter_index) == counter) && counter_high;
+    assign counter_read_low[counter] = apb_access && pready && !write_q && select_counter &&
+        (32'(counter_index) == counter) && !counter_high;
+  end
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       counter_q <= '0;
     end else begin
       for (int unsigned counter = 0; counter < NUM_COUNTERS; counter++) begin
-        if (counters_clear || counter_event[counter]) begin
-          counter_q[counter] <= counters_clear ? '0 : counter_q[counter] + 1'b1;
+        if (counters_clear) begin
+          counter_q[counter] <= '0;
+        end else if (counter_write_low[counter]) begin
+          counter_q[counter][CounterWordWidth-1:0] <= pwdata;
+        end else if (counter_write_high[counter]) begin
+          counter_q[counter][COUNTER_WIDTH-1:CounterWordWidth] <= pwdata;
+        end else if (counter_event[counter]) begin
+          counter_q[counter] <= counter_q[counter] + 1'b1;
+        end
+      end
+    end
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      counter_latch_q <= '0;
+    end else begin
+      for (int unsigned counter = 0; counter < NUM_COUNTERS; counter++) begin
+        if (counter_read_low[counter]) begin
+          counter_latch_q[counter] <= counter_q[counter][COUNTER_WIDTH-1:CounterWordWidth];
         end
       end
     end
@@ -385,8 +420,10 @@ module cal_regs
       read_value = update_cycles;
     end else if (select_counter) begin
       for (int unsigned counter = 0; counter < NUM_COUNTERS; counter++) begin
-        if (32'(counter_index) == counter) begin
-          read_value = counter_q[counter];
+        if ((32'(counter_index) == counter) && counter_high) begin
+          read_value = counter_latch_q[counter];
+        end else if (32'(counter_index) == counter) begin
+          read_value = counter_q[counter][CounterWordWidth-1:0];
         end
       end
     end

@@ -2,27 +2,28 @@
 module cal_regs_sva
   import cal_pkg::*;
 (
-    input logic                                         clk,
-    input logic                                         rst_n,
-    input logic                                         psel,
-    input logic                                         penable,
-    input logic                                         pwrite,
-    input logic [APB_ADDR_WIDTH-1:0]                    paddr,
-    input logic [APB_DATA_WIDTH-1:0]                    pwdata,
-    input logic [               3:0]                    pstrb,
-    input logic [               2:0]                    pprot,
-    input logic                                         pready,
-    input logic [APB_DATA_WIDTH-1:0]                    prdata,
-    input logic                                         pslverr,
-    input logic                                         regs_update_cmd_valid,
-    input logic                                         update_regs_done,
-    input logic                                         regs_hash_sel,
-    input logic                                         command_wait_q,
-    input logic [APB_ADDR_WIDTH-1:0]                    address_q,
-    input logic                                         write_q,
-    input logic                                         counters_clear,
-    input logic [  NUM_COUNTERS-1:0]                    counter_event,
-    input logic [  NUM_COUNTERS-1:0][COUNTER_WIDTH-1:0] counter_q
+    input logic                                          clk,
+    input logic                                          rst_n,
+    input logic                                          psel,
+    input logic                                          penable,
+    input logic                                          pwrite,
+    input logic [APB_ADDR_WIDTH-1:0]                     paddr,
+    input logic [APB_DATA_WIDTH-1:0]                     pwdata,
+    input logic [               3:0]                     pstrb,
+    input logic [               2:0]                     pprot,
+    input logic                                          pready,
+    input logic [APB_DATA_WIDTH-1:0]                     prdata,
+    input logic                                          pslverr,
+    input logic                                          regs_update_cmd_valid,
+    input logic                                          update_regs_done,
+    input logic                                          regs_hash_sel,
+    input logic                                          command_wait_q,
+    input logic [APB_ADDR_WIDTH-1:0]                     address_q,
+    input logic                                          write_q,
+    input logic                                          counters_clear,
+    input logic [  NUM_COUNTERS-1:0]                     counter_event,
+    input logic [  NUM_COUNTERS-1:0][ COUNTER_WIDTH-1:0] counter_q,
+    input logic [  NUM_COUNTERS-1:0][APB_DATA_WIDTH-1:0] counter_latch_q
 );
 
   localparam int unsigned CommandWaitMax = 32;
@@ -128,20 +129,88 @@ module cal_regs_sva
   else $error("%m: hash window selected outside a completing access");
 
   // COUNTERS
+  // The counter words are decoded here from the bus, not from the slave's own decode.
+  logic counter_complete;
+  logic [APB_ADDR_WIDTH-1:0] counter_offset;
+  logic [NUM_COUNTERS-1:0] counter_write_low;
+  logic [NUM_COUNTERS-1:0] counter_write_high;
+  logic [NUM_COUNTERS-1:0] counter_read_low;
+  logic [NUM_COUNTERS-1:0] counter_read_high;
+
+  assign counter_offset = paddr - REG_COUNTER0;
+  assign counter_complete = psel && penable && pready && (paddr >= REG_COUNTER0) &&
+      (32'(counter_offset) < NUM_COUNTERS * COUNTER_STRIDE) && (paddr[1:0] == 2'b00);
+
+  for (genvar counter = 0; counter < NUM_COUNTERS; counter++) begin : g_counter_access
+    logic selected;
+    assign selected = counter_complete && (32'(counter_offset >> $clog2(
+        COUNTER_STRIDE
+    )) == counter);
+    assign counter_write_low[counter] = selected && pwrite && !pslverr && !counter_offset[2];
+    assign counter_write_high[counter] = selected && pwrite && !pslverr && counter_offset[2];
+    assign counter_read_low[counter] = selected && !pwrite && !counter_offset[2];
+    assign counter_read_high[counter] = selected && !pwrite && counter_offset[2];
+  end
+
+  regs_counter_strobe_refused :
+  assert property ((counter_complete && pwrite && (pstrb != 4'b1111)) |-> pslverr)
+  else $error("%m: counter write with partial strobes accepted");
+
+  regs_counter_read_accepted :
+  assert property ((counter_complete && !pwrite) |-> !pslverr)
+  else $error("%m: counter read refused");
 
   regs_counters_cleared :
   assert property (counters_clear |=> (counter_q == '0))
   else $error("%m: counters not cleared");
 
-  // Each counter steps by its own event of the cycle before, unless that cycle cleared it.
   for (genvar counter = 0; counter < NUM_COUNTERS; counter++) begin : g_counter
+    // Each counter steps by its own event of the cycle before, unless that cycle cleared or wrote it.
     regs_counter_step :
-    assert property (!counters_clear |=> (counter_q[counter] == $past(
+    assert property ((!counters_clear && !counter_write_low[counter] && !counter_write_high[counter])
+        |=> (counter_q[counter] == $past(
         counter_q[counter]
     ) + $past(
         COUNTER_WIDTH'(counter_event[counter])
     )))
     else $error("%m: counter %0d stepped wrongly", counter);
+
+    regs_counter_write_low :
+    assert property ((counter_write_low[counter] && !counters_clear) |=>
+        (counter_q[counter] == {$past(
+        counter_q[counter][COUNTER_WIDTH-1:APB_DATA_WIDTH]
+    ), $past(
+        pwdata
+    )}))
+    else $error("%m: counter %0d low word write wrong", counter);
+
+    regs_counter_write_high :
+    assert property ((counter_write_high[counter] && !counters_clear) |=>
+        (counter_q[counter] == {$past(
+        pwdata
+    ), $past(
+        counter_q[counter][APB_DATA_WIDTH-1:0]
+    )}))
+    else $error("%m: counter %0d high word write wrong", counter);
+
+    regs_counter_read_low :
+    assert property (counter_read_low[counter] |->
+        (prdata == counter_q[counter][APB_DATA_WIDTH-1:0]))
+    else $error("%m: counter %0d low word read wrong", counter);
+
+    regs_counter_read_high :
+    assert property (counter_read_high[counter] |-> (prdata == counter_latch_q[counter]))
+    else $error("%m: counter %0d high word read wrong", counter);
+
+    regs_latch_taken :
+    assert property (counter_read_low[counter] |=> (counter_latch_q[counter] == $past(
+        counter_q[counter][COUNTER_WIDTH-1:APB_DATA_WIDTH]
+    )))
+    else $error("%m: counter %0d latch not taken at the low word read", counter);
+
+    regs_latch_held :
+    assert property (!counter_read_low[counter] |=> $stable(counter_latch_q[counter]))
+    else $error("%m: counter %0d latch changed without a low word read", counter);
   end
 
 endmodule
@@ -167,5 +236,6 @@ bind cal_regs cal_regs_sva u_cal_regs_sva (
     .write_q              (write_q),
     .counters_clear       (counters_clear),
     .counter_event        (counter_event),
-    .counter_q            (counter_q)
+    .counter_q            (counter_q),
+    .counter_latch_q      (counter_latch_q)
 );
