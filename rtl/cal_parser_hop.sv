@@ -26,8 +26,8 @@ module cal_parser_hop
   assign hop.next        = next_class(next_header, 1'b1);
   assign hop.length      = length[EXT_LENGTH_WIDTH-1:0];
 
-  // A start at the window end cannot show its length, so only the two bytes that give the
-  // length are checked there, and the header is cut by the window.
+  // A start at the window end cannot show its length. The header is then taken at its 8-byte
+  // minimum, which decides between a cut by the frame and a cut by the window alone.
   if (LengthReadable != 0) begin : g_length
     logic [EndWidth-1:0] option_end;
 
@@ -39,7 +39,7 @@ module cal_parser_hop
     logic unused_length;
 
     assign unused_length = ^length;
-    assign hop.option_cut_frame = EndWidth'(START + 2) > frame_end;
+    assign hop.option_cut_frame = EndWidth'(START + 8) > frame_end;
     assign hop.option_cut_window = 1'b1;
   end
 
