@@ -73,6 +73,11 @@ function automatic void parse_fail(inout parse_walk_t walk, input cal_exc_e code
   walk.stop = 1'b1;
 endfunction
 
+// A field check counts only when every byte it reads lies inside the window.
+function automatic bit parse_visible(input int start, input int count);
+  return start + count <= int'(HDR_BYTES);
+endfunction
+
 // IPV4
 function automatic void parse_ipv4(input logic [HDR_WIDTH-1:0] data, input int frame_len,
                                    input int start, inout parse_walk_t walk,
@@ -82,15 +87,21 @@ function automatic void parse_ipv4(input logic [HDR_WIDTH-1:0] data, input int f
   int header_len;
   int total_len;
 
+  // A header whose IHL lies past the window is taken at 20 bytes and gets no field check.
   // The field checks count even when the header is cut, and the lowest code wins.
-  if (!parse_need(walk, frame_len, start, 1)) return;
+  if (!parse_visible(start, 1)) begin
+    void'(parse_need(walk, frame_len, start, 20));
+    return;
+  end
   version = parse_byte(data, start) [7:4];
   ihl = parse_byte(data, start) [3:0];
   header_len = (ihl >= 5) ? int'(ihl) * 4 : 20;
   total_len = int'(parse_word16(data, start + 2));
   if (version != 4 || ihl < 5) parse_fail(walk, EXC_BAD_IP);
-  if (total_len < header_len) walk.conditions[EXC_BAD_IP] = 1'b1;
-  if (start + total_len > frame_len) walk.conditions[EXC_BAD_IP] = 1'b1;
+  if (parse_visible(start + 2, 2)) begin
+    if (total_len < header_len) walk.conditions[EXC_BAD_IP] = 1'b1;
+    if (start + total_len > frame_len) walk.conditions[EXC_BAD_IP] = 1'b1;
+  end
   if (!parse_need(walk, frame_len, start, header_len) || walk.stop) return;
 
   level.present = 1'b1;
@@ -118,10 +129,13 @@ function automatic void parse_ipv6(input logic [HDR_WIDTH-1:0] data, input int f
   int ext_len;
   bit [7:0] next_header;
 
-  if (!parse_need(walk, frame_len, start, 1)) return;
   payload_len = int'(parse_word16(data, start + 4));
-  if (parse_byte(data, start) [7:4] != 4'd6) parse_fail(walk, EXC_BAD_IP);
-  if (start + 40 + payload_len > frame_len) walk.conditions[EXC_BAD_IP] = 1'b1;
+  if (parse_visible(start, 1) && parse_byte(data, start) [7:4] != 4'd6) begin
+    parse_fail(walk, EXC_BAD_IP);
+  end
+  if (parse_visible(start + 4, 2) && start + 40 + payload_len > frame_len) begin
+    walk.conditions[EXC_BAD_IP] = 1'b1;
+  end
   if (!parse_need(walk, frame_len, start, 40) || walk.stop) return;
 
   level.present = 1'b1;
@@ -139,8 +153,9 @@ function automatic void parse_ipv6(input logic [HDR_WIDTH-1:0] data, input int f
         parse_fail(walk, EXC_UNSUPPORTED);
         return;
       end
-      if (!parse_need(walk, frame_len, position, 2)) return;
-      ext_len = (int'(parse_byte(data, position + 1)) + 1) * 8;
+      // Hdr Ext Len past the window leaves the header at its minimum of 8 bytes
+      ext_len = 8;
+      if (parse_visible(position + 1, 1)) ext_len = (int'(parse_byte(data, position + 1)) + 1) * 8;
       if (!parse_need(walk, frame_len, position, ext_len)) return;
       next_header = parse_byte(data, position);
       position += ext_len;

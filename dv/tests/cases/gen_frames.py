@@ -490,6 +490,105 @@ def build_malformed():
     frame.mac_error = 1
 
 
+def patch16(frame, offset, value):
+    patch(frame, offset, value >> 8)
+    patch(frame, offset + 1, value & 0xFF)
+
+
+def fit_ipv6(frame, offset):
+    patch16(frame, offset + 4, frame.frame_len - offset - 40)
+
+
+def fit_ipv4(frame, offset):
+    patch16(frame, offset + 2, frame.frame_len - offset)
+
+
+def vxlan_to(inner_start, inner, l4="tcp", outer_tags=2, inner_tags=1):
+    """Outer IPv6 with VxLAN, with an Options chain sized so that the inner IP header starts at
+    inner_start. Returns the frame and the outer IPv6 offset."""
+    outer_ip = 14 + 4 * outer_tags
+    chain = inner_start - 14 - 4 * inner_tags - 16 - outer_ip - 40
+    assert chain % 8 == 0 and 0 <= chain <= 32
+    packet = stack(ether(outer_tags), ipv6(), ext_chain(chain // 8, 0) if chain else None,
+                   vxlan_header(rng.getrandbits(24)), ether(inner_tags),
+                   ip_level(inner, l4) / Raw(bytes(40)))
+    return packet, outer_ip
+
+
+def build_precedence():
+    # MAC error with each parser code
+    frame = add("prec_mac_trunc", ether() / ip_level(4, "udp"))
+    cut(frame, 30, EXC_MAC_ERROR)
+    frame.mac_error = 1
+    frame = add("prec_mac_bad_ip", ether() / ip_level(4, "tcp"), EXC_MAC_ERROR)
+    patch(frame, 14, 0x55)
+    frame.mac_error = 1
+    frame = add("prec_mac_l4_beyond", ether(2) / stack(ipv6(), ext_chain(4, 1),
+                                                      transport("tcp", bytes(40))),
+                EXC_MAC_ERROR)
+    frame.mac_error = 1
+    frame = add("prec_mac_unsupported", ether(3) / ip_level(6, "udp"), EXC_MAC_ERROR)
+    frame.mac_error = 1
+
+    # TRUNCATED with BAD_IP, in one header and in a later one
+    frame = add("prec_trunc_bad_version", ether() / ip_level(4, "tcp"))
+    patch(frame, 14, 0x65)
+    cut(frame, 14 + 10, EXC_TRUNCATED)
+    frame = add("prec_trunc_v4_len_ports", ether() / ip_level(4, "udp"))
+    cut(frame, 14 + 20 + 2, EXC_TRUNCATED)
+    packet, outer_ip = vxlan_to(128, 4)
+    frame = add("prec_trunc_v6_len_inner_v4_at_128", packet)
+    cut(frame, 140, EXC_BAD_IP, EXC_TRUNCATED)
+    packet, outer_ip = vxlan_to(124, 4, inner_tags=0)
+    frame = add("prec_trunc_bad_version_inner_at_124", packet)
+    patch(frame, 124, 0x75)
+    cut(frame, 131, EXC_NONE, EXC_TRUNCATED)
+    fit_ipv6(frame, outer_ip)
+
+    # TRUNCATED with L4_BEYOND, one header cut by both limits
+    packet, outer_ip = vxlan_to(128, 4)
+    frame = add("prec_trunc_beyond_inner_v4_at_128", packet)
+    cut(frame, 147, EXC_NONE, EXC_TRUNCATED)
+    fit_ipv6(frame, outer_ip)
+    packet, outer_ip = vxlan_to(128, 6)
+    frame = add("prec_trunc_beyond_inner_v6_at_128", packet)
+    cut(frame, 160, EXC_NONE, EXC_TRUNCATED)
+    fit_ipv6(frame, outer_ip)
+    for length, code in ((133, EXC_TRUNCATED), (140, EXC_L4_BEYOND)):
+        # an inner Hop-by-Hop header at byte 128 counts as 8 bytes
+        frame = add("prec_options_at_128_len_%d" % length,
+                    ether() / ipv4() / vxlan_header(rng.getrandbits(24)) / ether()
+                    / stack(ipv6(), ext_chain(3, 0), IPv6ExtHdrHopByHop(
+                        options=[PadN(optdata=bytes(20))]), transport("udp", bytes(40))))
+        cut(frame, length, EXC_NONE, code)
+        fit_ipv4(frame, 14)
+        fit_ipv6(frame, 64)
+
+    # TRUNCATED with UNSUPPORTED, the unsupported header named inside a cut one
+    frame = add("prec_trunc_tag3", ether(3) / ip_level(4, "udp"))
+    cut(frame, 21, EXC_TRUNCATED)
+    frame = add("prec_trunc_ext5", ether() / stack(ipv6(), ext_chain(5, 0), transport("tcp")))
+    cut(frame, 14 + 40 + 24 + 5, EXC_TRUNCATED)
+
+    # BAD_IP with L4_BEYOND
+    packet, outer_ip = vxlan_to(124, 4, inner_tags=0)
+    frame = add("prec_bad_version_beyond_inner_at_124", packet)
+    patch(frame, 124, 0x75)
+    cut(frame, 150, EXC_NONE, EXC_BAD_IP)
+    fit_ipv6(frame, outer_ip)
+    packet, outer_ip = vxlan_to(128, 4)
+    frame = add("prec_v6_len_beyond_inner_v4_at_128", packet)
+    cut(frame, 150, EXC_BAD_IP, EXC_BAD_IP)
+
+    # BAD_IP with UNSUPPORTED
+    frame = add("prec_v6_len_ext5", ether() / stack(ipv6(), ext_chain(5, 0), transport("tcp")),
+                EXC_BAD_IP)
+    patch16(frame, 18, frame.frame_len)
+    frame = add("prec_v4_len_inner_tag3", ether() / ipv4() / vxlan_header(rng.getrandbits(24))
+                / ether(3) / ip_level(4, "udp"), EXC_BAD_IP)
+    patch16(frame, 16, frame.frame_len)
+
+
 # TSHARK FIELDS
 
 
@@ -657,6 +756,7 @@ def main():
     build_tunnels()
     build_non_ip()
     build_malformed()
+    build_precedence()
 
     os.makedirs(os.path.dirname(args.pcap), exist_ok=True)
     writer = RawPcapWriter(args.pcap, linktype=1)
