@@ -3,28 +3,32 @@ module cal_parser_sva
   import cal_pkg::*;
   import cal_parser_pkg::*;
 (
-    input logic                                clk,
-    input logic                                rst_n,
-    input logic                                pipe_hold,
-    input logic                                hdr_accept,
-    input logic          [                7:0] parser_valid_stages,
-    input logic          [                7:0] parser_epoch_stages,
-    input logic                                parser_valid_s7,
-    input cal_parse_t                          parser_result_s7,
-    input cal_sideband_t                       parser_sideband_s7,
-    input cal_sideband_t                       sideband_s6,
-    input logic                                outer_active_s3,
-    input logic                                outer_upper_s3,
-    input logic          [      POSITIONS-1:0] outer_upper_at_s3,
-    input logic          [      POSITIONS-1:0] outer_protocol_at_s3,
-    input logic          [      POSITIONS-1:0] outer_fragment_at_s3,
-    input logic                                inner_active_s6,
-    input logic          [      POSITIONS-1:0] inner_upper_at_s6,
-    input logic          [      POSITIONS-1:0] inner_protocol_at_s6,
-    input logic          [      POSITIONS-1:0] inner_fragment_at_s6,
-    input cal_l3_e                             inner_l3_type_s4,
-    input logic          [INNER_L3_STARTS-1:0] inner_start_s4,
-    input logic          [OUTER_L3_STARTS-1:0] outer_start_s1
+    input logic                                   clk,
+    input logic                                   rst_n,
+    input logic                                   pipe_hold,
+    input logic                                   hdr_accept,
+    input logic             [                7:0] parser_valid_stages,
+    input logic             [                7:0] parser_epoch_stages,
+    input logic                                   parser_valid_s7,
+    input cal_parse_t                             parser_result_s7,
+    input cal_sideband_t                          parser_sideband_s7,
+    input cal_sideband_t                          sideband_s6,
+    input logic                                   outer_active_s3,
+    input logic                                   outer_upper_s3,
+    input logic             [      POSITIONS-1:0] outer_upper_at_s3,
+    input logic             [      POSITIONS-1:0] outer_protocol_at_s3,
+    input logic             [      POSITIONS-1:0] outer_fragment_at_s3,
+    input logic                                   inner_active_s6,
+    input logic             [      POSITIONS-1:0] inner_upper_at_s6,
+    input logic             [      POSITIONS-1:0] inner_protocol_at_s6,
+    input logic             [      POSITIONS-1:0] inner_fragment_at_s6,
+    input cal_l3_e                                inner_l3_type_s4,
+    input logic             [INNER_L3_STARTS-1:0] inner_start_s4,
+    input logic             [OUTER_L3_STARTS-1:0] outer_start_s1,
+    input cal_parser_walk_t                       outer_walk_s6,
+    input cal_parser_walk_t                       inner_walk_s6,
+    input logic                                   mac_error_s6,
+    input cal_parse_t                             result_c7
 );
 
   // STAGE HANDSHAKE
@@ -140,6 +144,33 @@ module cal_parser_sva
        (parser_result_s7.frag == '0)))
   else $error("%m: fragment information inconsistent");
 
+  // EXCEPTION PRECEDENCE
+  mac_error_wins :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      parser_valid_stages[6] |-> (result_c7.exception == EXC_MAC_ERROR) == mac_error_s6)
+  else $error("%m: MAC error flag and MAC_ERROR code differ");
+
+  // A cut or unsupported header ends the walk before any upper-layer header.
+  outer_stop_before_upper :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      parser_valid_stages[6] &&
+      (outer_walk_s6.cut_frame || outer_walk_s6.cut_window || outer_walk_s6.unsupported) |->
+      !outer_walk_s6.upper)
+  else $error("%m: outer walk went on past a cut or unsupported header");
+
+  inner_stop_before_upper :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      parser_valid_stages[6] &&
+      (inner_walk_s6.cut_frame || inner_walk_s6.cut_window || inner_walk_s6.unsupported) |->
+      !inner_walk_s6.upper)
+  else $error("%m: inner walk went on past a cut or unsupported header");
+
+  outer_cut_frame_wins :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      parser_valid_stages[6] && !mac_error_s6 && outer_walk_s6.cut_frame |->
+      result_c7.exception == EXC_TRUNCATED)
+  else $error("%m: outer header cut by the frame without TRUNCATED");
+
   // WALK INVARIANTS
   logic outer_start_ok;
   logic outer_upper_ok;
@@ -210,5 +241,9 @@ bind cal_parser cal_parser_sva u_cal_parser_sva (
     .inner_fragment_at_s6(inner_walk_q[6].fragment_at),
     .inner_l3_type_s4    (tunnel_q[4].inner_l3_type),
     .inner_start_s4      (tunnel_q[4].inner_start),
-    .outer_start_s1      (outer_l2_q[1].start)
+    .outer_start_s1      (outer_l2_q[1].start),
+    .outer_walk_s6       (outer_walk_q[6]),
+    .inner_walk_s6       (inner_walk_q[6]),
+    .mac_error_s6        (context_q[6].mac_error),
+    .result_c7           (result_c7)
 );
