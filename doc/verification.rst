@@ -44,6 +44,17 @@ The model computes everything about a header when it is accepted:
 * the cache lookup with the same set hash, tree pseudo-LRU and victim rule as the engine, which gives HIT, MISS, EVICT and, once drained, FILL and SEARCH;
 * ``EXCEPTION_ACTION`` and queue 0 for a parser exception.
 
+The parser part of the model follows the cut-header and precedence rules of the specification. A header whose length field lies at byte 128 or above is taken at its minimum length, and a field check is made only when every byte it reads lies below byte 128. The model is checked against the parser case file by the ``parser_model`` test, which needs no RTL.
+
+Counters
+~~~~~~~~
+
+The model keeps every counter as a 64-bit value with its own high-word latch. Four counters have events that are visible at the ports, and the model follows them cycle by cycle: ``HEADER`` (acceptance), ``RESULT`` (transfer), ``EXCEPTION`` (transfer with a nonzero code) and ``STALL`` (``hdr_valid`` high and ``hdr_ready`` low). The monitor hands the model the events of a clock edge before the APB access that completes on it, and the model applies them at the end of the edge. A low-word read therefore sees the count from the start of the cycle and latches its high word, and a write or clear in that cycle drops the event. The model counts the dropped events, so that a test can show that a write or clear met one.
+
+Reads of these four counters are predicted exactly on every access, in both words. The cache counters change inside the pipeline, so their reads are not predicted while traffic runs, and their latch is unknown after such a read. They are compared as 64-bit values after a drain, as before.
+
+After a reset in mid-traffic the synchronized reset may still hold the counters while ``hdr_valid`` is already high, so ``STALL`` is unknown to the model from a stall event before the first completed transfer until the next clear.
+
 A successful insert or delete is applied at its update point. The model then drops the cache entries that the scrub invalidates (an insert's matching keys, a deleted index), so counts stay exact when the engine is drained around each command. Command outcomes are predicted in the specification's order, except ``TABLE_FULL``, which is always treated as a failure, and ``BUSY``, which is accepted only while the init sweep or an update may still be running.
 
 The model counts the headers that selected each RSS copy and have not yet returned their result. A shadow write refused with ``pslverr`` is an error when that count is zero. A write that is accepted while headers still use the copy shows up as a wrong queue, because expected queues are fixed at acceptance.
@@ -54,7 +65,7 @@ Scoreboard
 * Exactly one result per handle. Handles come from a free pool and return to it only after their result. A result for a handle that is not open is an error, and so is a test that ends with an open handle.
 * Per-flow order. Every header without an exception is queued under its key, and its result must be the oldest open one of that key.
 * Every field of every result equals the model's.
-* Register reads equal the model wherever the value is predictable (status bits and counters are checked by the tests).
+* Register reads equal the model wherever the value is predictable. Status bits and the cache counters are checked by the tests.
 * Every access completes in its first access cycle, except ``RULE_CMD`` writes (at most 32 wait cycles) and the first cycles after reset.
 * A watchdog ends a test with ``$fatal`` after 20,000 cycles without progress while headers are open.
 
@@ -142,8 +153,20 @@ Every test runs ``tb_fce`` with a fixed seed from ``dv/tests.list``, from random
      - 1,000 random inserts and deletes under continuous traffic. Every action equals the best rule as of the last command completed before the header's acceptance, per-flow order holds, and each update commits within 3,000 cycles. Some commands are issued with the result port held across the update (R1), and some are followed at once by a second command, which must see BUSY (R2).
      - ``update_cycles_max``
    * - ``cases``
-     - Every frame of the parser case file (built by scapy and dissected by tshark), except fragments, sent on all four ports under four different profiles and RSS field sets with 64 rules taken from the frames' keys. Results and counters equal to the model.
+     - Every frame of the parser case file (built by scapy and dissected by tshark), except fragments, sent on all four ports under four different profiles and RSS field sets with 64 rules taken from the frames' keys. Results and counters equal to the model. The file holds one frame for every pair of parser codes that can meet (``prec_*``), among them an inner IPv4 header at byte 128 behind an outer IPv6 header with a bad payload length, and an Options header at byte 128 cut by the frame and by the window alone.
      - ``case_frames_sent``
+   * - ``counters_access``
+     - Counters and latches zero after reset. Every counter preloaded with a random 64-bit value and read back, the latches unchanged by the writes, and each counter's latch its own. Writes with five partial strobes refused on both words without effect, addresses around the block unmapped. The clear and a high-word write leave the latch. The cache counters, ``HEADER`` and ``RESULT`` preloaded below a low-word carry and carried by traffic, compared as 64-bit values.
+     -
+   * - ``counters_carry``
+     - ``STALL`` with the engine disabled and a header held, so that every cycle has an event. Four rounds of 24 low and high read pairs across the carry, each round shifted by one cycle, every pair equal to the count at its low-word read. Then ``HEADER`` under back-to-back headers and ``HIT`` under all-hit traffic read in pairs across their carry. A torn pair is off by 2^32 and falls outside the bounds set by the earlier pair and the model.
+     - ``carry_straddling_pairs``
+   * - ``counters_write_event``
+     - Low- and high-word writes of ``STALL`` in cycles with an event, among them a high-word write in the cycle whose event would carry and a low-word write in the same cycle, and a refused write that keeps its event. Then random writes of ``HEADER``, ``RESULT`` and ``EXCEPTION`` while headers and results move every cycle. Every outcome is read back and equal to the model, and each of the three counters lost at least one event to a write.
+     - ``events_lost_to_writes_*``
+   * - ``counters_clear_event``
+     - A clear in a cycle with a ``STALL`` event, with the latch taken before it read after it. Then eight clears while headers and results move every cycle. Every read equal to the model, and ``HEADER``, ``RESULT`` and ``EXCEPTION`` each lost at least one event to a clear.
+     - ``events_lost_to_clears_*``
    * - ``coh_*`` (eleven tests)
      - The directed cases of ``doc/coherence.rst`` and the update corner cases of the requirements: an insert burst across the update point, a delete takeover and its order, a takeover in the cycle of the old fill (swept), fills behind buffered installs, a full miss tracker with a header waiting at D, commit held by a pre-update fill (R1), a delete while pre-update headers are stalled and a second command at once (R2), back-to-back misses to one set, one flow around its fill, a stale pre-update fill, and a deleted index reused while its scrub runs. Internal timings are reached by sweeping delays, and reaching a case is shown through counters and status where the ports allow.
      - ``update_cycles_max`` where an update runs
@@ -156,7 +179,8 @@ The following events are required by the plan. Those marked SVA are cover proper
 * result port stalled with a result waiting (SVA), header port stalled (SVA), APB wait states (SVA), APB error response (SVA);
 * evictions, and a miss whose victim is pending (``set_conflict``);
 * merges (``zipf_order``, ``set_conflict``);
-* every parser exception code 1 to 5, on each profile (``malformed``);
+* every parser exception code 1 to 5, on each profile (``malformed``), and every pair of codes that can meet (``cases``);
+* a counter pair read across a low-word carry, and a counter write and a clear in a cycle with an event (``counters_*``);
 * each profile with VxLAN, NVGRE, IPv6 and non-IP frames, with the configuration changing between headers (``profiles``);
 * a refused RSS shadow write after a commit (``profiles``);
 * a refused command with BUSY during the init sweep or an update (``reset``, ``rule_update_hitless``);

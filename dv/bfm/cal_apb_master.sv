@@ -30,16 +30,23 @@ module cal_apb_master
   logic     [APB_DATA_WIDTH-1:0] result_data                                 [longint];
   bit                            result_error                                [longint];
   int                            result_waits                                [longint];
+  longint                        result_edge                                 [longint];
 
   // Completions are seen on the rising edge, before the slave's registers update.
   longint                        done_count;
   logic     [APB_DATA_WIDTH-1:0] done_data;
   logic                          done_error;
+  longint                        done_edge;
+  longint                        edges;  // rising edges since time zero
+
+  initial edges = 0;
 
   always @(posedge clk) begin
+    edges++;
     if (rst_n && psel && penable && pready) begin
       done_data  = prdata;
       done_error = pslverr;
+      done_edge  = edges;
       done_count++;
     end
   end
@@ -85,6 +92,7 @@ module cal_apb_master
         result_data[finished]  = done_data;
         result_error[finished] = done_error;
         result_waits[finished] = waits;
+        result_edge[finished]  = done_edge;
         finished++;
         psel = 1'b0;
         penable = 1'b0;
@@ -93,23 +101,41 @@ module cal_apb_master
     end
   end
 
-  // One transfer; waits counts access cycles with pready low.
-  task automatic access (input bit write, input logic [APB_ADDR_WIDTH-1:0] addr,
-                         input logic [APB_DATA_WIDTH-1:0] wdata, input logic [3:0] strb,
-                         output logic [APB_DATA_WIDTH-1:0] rdata, output bit error,
-                         output int waits);
+  // QUEUED TRANSFERS
+  // Transfers posted together run back to back, one completion every two cycles.
+  function automatic longint post(input bit write, input logic [APB_ADDR_WIDTH-1:0] addr,
+                                  input logic [APB_DATA_WIDTH-1:0] wdata, input logic [3:0] strb);
     longint ticket;
     ticket = issued;
     issued++;
     busy = 1'b1;
     requests.push_back('{write: write, addr: addr, data: wdata, strb: strb});
+    return ticket;
+  endfunction
+
+  // Waits for a posted transfer. edge_number is the rising edge, counted from time zero, at
+  // which it completed.
+  task automatic collect(input longint ticket, output logic [APB_DATA_WIDTH-1:0] rdata,
+                         output bit error, output int waits, output longint edge_number);
     while (finished <= ticket) @(negedge clk);
     rdata = result_data[ticket];
     error = result_error[ticket];
     waits = result_waits[ticket];
+    edge_number = result_edge[ticket];
     result_data.delete(ticket);
     result_error.delete(ticket);
     result_waits.delete(ticket);
+    result_edge.delete(ticket);
+  endtask
+
+  // SINGLE TRANSFERS
+  // waits counts access cycles with pready low.
+  task automatic access (input bit write, input logic [APB_ADDR_WIDTH-1:0] addr,
+                         input logic [APB_DATA_WIDTH-1:0] wdata, input logic [3:0] strb,
+                         output logic [APB_DATA_WIDTH-1:0] rdata, output bit error,
+                         output int waits);
+    longint edge_number;
+    collect(post(write, addr, wdata, strb), rdata, error, waits, edge_number);
   endtask
 
   task automatic write(input logic [APB_ADDR_WIDTH-1:0] addr, input logic [APB_DATA_WIDTH-1:0] data,
@@ -117,6 +143,14 @@ module cal_apb_master
     logic [APB_DATA_WIDTH-1:0] unused;
     int waits;
     access (1'b1, addr, data, 4'b1111, unused, error, waits);
+  endtask
+
+  task automatic write_strobe(input logic [APB_ADDR_WIDTH-1:0] addr,
+                              input logic [APB_DATA_WIDTH-1:0] data, input logic [3:0] strb,
+                              output bit error);
+    logic [APB_DATA_WIDTH-1:0] unused;
+    int waits;
+    access (1'b1, addr, data, strb, unused, error, waits);
   endtask
 
   task automatic read(input logic [APB_ADDR_WIDTH-1:0] addr, output logic [APB_DATA_WIDTH-1:0] data,

@@ -12,6 +12,11 @@ package cal_model_pkg;
   localparam int unsigned CAL_MODEL_KEY_BYTES = KEY_WIDTH / 8;
   localparam int unsigned CAL_MODEL_PREPARE_MAX = 32;
 
+  // Counters whose events are seen at the ports, so the model follows them cycle by cycle
+  localparam bit [NUM_COUNTERS-1:0] CAL_MODEL_PORT_COUNTERS =
+      (NUM_COUNTERS'(1) << COUNT_HEADER) | (NUM_COUNTERS'(1) << COUNT_RESULT) |
+      (NUM_COUNTERS'(1) << COUNT_EXCEPTION) | (NUM_COUNTERS'(1) << COUNT_STALL);
+
   // TYPES
   typedef struct {
     logic [HDR_WIDTH-1:0]    data;
@@ -166,6 +171,13 @@ package cal_model_pkg;
 
     // Counters and occupancy
     longint unsigned counts[NUM_COUNTERS];
+    logic [31:0] count_latch[NUM_COUNTERS];  // high word copied by a low-word read
+    bit latch_known[NUM_COUNTERS];
+    bit count_known[NUM_COUNTERS];  // port counter that the model follows exactly
+    bit [NUM_COUNTERS-1:0] cycle_events;  // port events of the current cycle
+    bit [NUM_COUNTERS-1:0] cycle_held;  // written or cleared in the current cycle
+    longint unsigned lost_events[NUM_COUNTERS];
+    bit reset_tail;  // no transfer completed since reset
     int outstanding;
 
     function new();
@@ -212,7 +224,16 @@ package cal_model_pkg;
       init_may_run = 1'b1;
       update_may_run = 1'b0;
       clear_cache();
-      foreach (counts[index]) counts[index] = 0;
+      foreach (counts[index]) begin
+        counts[index] = 0;
+        count_latch[index] = '0;
+        latch_known[index] = 1'b1;
+        count_known[index] = 1'b1;
+        lost_events[index] = 0;
+      end
+      cycle_events = '0;
+      cycle_held = '0;
+      reset_tail = 1'b1;
       outstanding = 0;
     endfunction
 
@@ -415,11 +436,10 @@ package cal_model_pkg;
       expected.rss_hash = '0;
       expected.set = -1;
       expected.flow = $sformatf("%h", expected.parse.key);
-      counts[COUNT_HEADER]++;
+      port_event(COUNT_HEADER);
       if (expected.exception != EXC_NONE) begin
         expected.action = exception_action;
         expected.queue  = '0;
-        counts[COUNT_EXCEPTION]++;
       end else begin
         expected.rule = search(expected.parse.key);
         expected.action = expected.rule.no_match ? default_action : rules[expected.rule.index].action;
@@ -436,7 +456,58 @@ package cal_model_pkg;
     function void result_done(cal_model_expect_t expected);
       bank_users[expected.rss_bank]--;
       outstanding--;
-      counts[COUNT_RESULT]++;
+      port_event(COUNT_RESULT);
+      if (expected.exception != EXC_NONE) port_event(COUNT_EXCEPTION);
+    endfunction
+
+    // PORT COUNTERS
+    // Port events wait for the end of their cycle, so that a register access completing in the
+    // same cycle sees the count from the start of the cycle and a write or clear drops them.
+    function void port_event(cal_counter_e counter);
+      reset_tail = 1'b0;
+      cycle_events[counter] = 1'b1;
+    endfunction
+
+    // Called once per clock edge, after the transfers of that edge. The synchronized reset may
+    // still hold the counters after rst_n rises, so a stall before the first completed
+    // transfer leaves STALL unknown until it is cleared.
+    function void end_cycle(bit stall);
+      if (stall) begin
+        if (reset_tail) count_known[COUNT_STALL] = 1'b0;
+        else cycle_events[COUNT_STALL] = 1'b1;
+      end
+      for (int counter = 0; counter < NUM_COUNTERS; counter++) begin
+        if (cycle_events[counter]) begin
+          if (cycle_held[counter]) lost_events[counter]++;
+          else counts[counter]++;
+        end
+      end
+      cycle_events = '0;
+      cycle_held   = '0;
+    endfunction
+
+    function bit counter_exact(int counter);
+      return CAL_MODEL_PORT_COUNTERS[counter] && count_known[counter];
+    endfunction
+
+    function bit counter_word(logic [APB_ADDR_WIDTH-1:0] addr, output int counter,
+                              output bit high);
+      int word;
+      if (!in_range(addr, REG_COUNTER0, 2 * NUM_COUNTERS, word)) return 1'b0;
+      counter = word / 2;
+      high = word % 2 == 1;
+      return 1'b1;
+    endfunction
+
+    // A completed read. A low-word read copies the high word into the counter's latch.
+    function void read_done(logic [APB_ADDR_WIDTH-1:0] addr);
+      int counter;
+      bit high;
+      reset_tail = 1'b0;
+      if (counter_word(addr, counter, high) && !high) begin
+        count_latch[counter] = counts[counter][63:32];
+        latch_known[counter] = counter_exact(counter);
+      end
     endfunction
 
     // REGISTERS
@@ -499,16 +570,20 @@ package cal_model_pkg;
         mask  = 32'hFFFF_FEFF;
         if (last_status_busy_allowed) mask[3:0] = 4'd0;
       end else if (addr == REG_UPDATE_CYCLES) mask = '0;
-      else if (in_range(addr, REG_COUNTER0, NUM_COUNTERS, word)) mask = '0;
-      else error = 1'b1;
+      else if (in_range(addr, REG_COUNTER0, 2 * NUM_COUNTERS, word)) begin
+        if (word % 2 == 0) begin
+          value = counts[word/2][31:0];
+          if (!counter_exact(word / 2)) mask = '0;
+        end else begin
+          value = count_latch[word/2];
+          if (!latch_known[word/2]) mask = '0;
+        end
+      end else error = 1'b1;
     endfunction
 
     function bit read_only(logic [APB_ADDR_WIDTH-1:0] addr);
-      int word;
       return addr == REG_ID || addr == REG_STATUS || addr == REG_RULE_STATUS ||
-          addr == REG_UPDATE_CYCLES || in_range(
-          addr, REG_COUNTER0, NUM_COUNTERS, word
-      );
+          addr == REG_UPDATE_CYCLES;
     endfunction
 
     function bit mapped(logic [APB_ADDR_WIDTH-1:0] addr);
@@ -523,6 +598,9 @@ package cal_model_pkg;
     function string write(logic [APB_ADDR_WIDTH-1:0] addr, logic [31:0] data, logic [3:0] strb,
                           bit observed_error);
       int word;
+      int counter;
+      bit high;
+      reset_tail = 1'b0;
       if (strb != 4'b1111 || !mapped(addr) || read_only(addr)) begin
         if (!observed_error)
           return $sformatf("write 0x%03h strb %b completed without pslverr", addr, strb);
@@ -553,7 +631,17 @@ package cal_model_pkg;
 
       if (addr == REG_CTRL) begin
         enable = data[0];
-        if (data[1]) foreach (counts[index]) counts[index] = 0;
+        if (data[1]) begin
+          foreach (counts[index]) begin
+            counts[index] = 0;
+            count_known[index] = 1'b1;
+          end
+          cycle_held = '1;
+        end
+      end else if (counter_word(addr, counter, high)) begin
+        if (high) counts[counter][63:32] = data;
+        else counts[counter][31:0] = data;
+        cycle_held[counter] = 1'b1;
       end else if (addr == REG_VXLAN_PORT) vxlan_port = data[15:0];
       else if (in_range(addr, REG_PORT_CFG0, NUM_PORTS, word)) begin
         port_cfg[word].profile = cal_profile_e'(data[1:0]);

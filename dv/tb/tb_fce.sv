@@ -267,6 +267,7 @@ module tb_fce;
              error
              ));
       end
+      model.read_done(paddr);
     end
     last_progress_cycle = cycle;
   endfunction
@@ -287,6 +288,7 @@ module tb_fce;
           apb_waits++;
         end
       end
+      model.end_cycle(hdr_valid && !hdr_ready);
       res_waiting_q = res_valid && !res_ready;
       if (model.outstanding != 0 && cycle - last_progress_cycle > WatchdogCycles && !watchdog_fired) begin
         watchdog_fired = 1'b1;
@@ -310,11 +312,12 @@ module tb_fce;
     fork
       begin
         logic [31:0] value;
+        logic [63:0] count;
         reg_read(REG_STATUS, value);
         $display("watchdog: STATUS 0x%08h", value);
         for (int index = 0; index < NUM_COUNTERS; index++) begin
-          reg_read(REG_COUNTER0 + 12'(4 * index), value);
-          $display("watchdog: %s %0d, model %0d", cal_counter_e'(index), value,
+          read_counter(index, count);
+          $display("watchdog: %s %0d, model %0d", cal_counter_e'(index), count,
                    model.counts[index]);
         end
       end
@@ -537,11 +540,24 @@ module tb_fce;
   endtask
 
   // COUNTERS
+  function automatic logic [APB_ADDR_WIDTH-1:0] counter_addr(input int counter, input bit high);
+    return REG_COUNTER0 + APB_ADDR_WIDTH'(COUNTER_STRIDE * counter + (high ? 4 : 0));
+  endfunction
+
+  // The low-word read latches the high word, so the pair is one value of the counter.
+  task automatic read_counter(input int counter, output logic [63:0] count);
+    logic [31:0] low;
+    logic [31:0] high;
+    reg_read(counter_addr(counter, 1'b0), low);
+    reg_read(counter_addr(counter, 1'b1), high);
+    count = {high, low};
+  endtask
+
   task automatic read_counters(output longint unsigned counts[NUM_COUNTERS]);
-    logic [31:0] value;
+    logic [63:0] count;
     for (int index = 0; index < NUM_COUNTERS; index++) begin
-      reg_read(REG_COUNTER0 + 12'(4 * index), value);
-      counts[index] = value;
+      read_counter(index, count);
+      counts[index] = count;
     end
   endtask
 
@@ -550,33 +566,23 @@ module tb_fce;
   task automatic check_counters(input string phase, input bit cache_exact);
     longint unsigned counts[NUM_COUNTERS];
     read_counters(counts);
-    check(counts[COUNT_HEADER] == (model.counts[COUNT_HEADER] & 32'hFFFF_FFFF), $sformatf(
-          "%s: HEADER %0d, model %0d", phase, counts[COUNT_HEADER], model.counts[COUNT_HEADER]));
-    check(counts[COUNT_RESULT] == (model.counts[COUNT_RESULT] & 32'hFFFF_FFFF), $sformatf(
-          "%s: RESULT %0d, model %0d", phase, counts[COUNT_RESULT], model.counts[COUNT_RESULT]));
-    check(counts[COUNT_EXCEPTION] == (model.counts[COUNT_EXCEPTION] & 32'hFFFF_FFFF), $sformatf(
-          "%s: EXCEPTION %0d, model %0d",
-          phase,
-          counts[COUNT_EXCEPTION],
-          model.counts[COUNT_EXCEPTION]
-          ));
-    check(counts[COUNT_STALL] == (stall_cycles & 32'hFFFF_FFFF), $sformatf(
-          "%s: STALL %0d, observed %0d", phase, counts[COUNT_STALL], stall_cycles));
+    foreach (counts[index]) begin
+      if (index == COUNT_HEADER || index == COUNT_RESULT || index == COUNT_EXCEPTION ||
+          index == COUNT_STALL || (cache_exact && (index == COUNT_HIT || index == COUNT_MISS ||
+          index == COUNT_FILL || index == COUNT_EVICT || index == COUNT_SEARCH))) begin
+        check(counts[index] == model.counts[index], $sformatf(
+              "%s: %s %0d, model %0d",
+              phase,
+              cal_counter_e'(index),
+              counts[index],
+              model.counts[index]
+              ));
+      end
+    end
+    check(model.count_known[COUNT_STALL], $sformatf("%s: STALL not cleared since reset", phase));
     check(counts[COUNT_FRAG_TIMEOUT] == 0, $sformatf(
           "%s: FRAG_TIMEOUT %0d", phase, counts[COUNT_FRAG_TIMEOUT]));
     if (cache_exact) begin
-      foreach (counts[index]) begin
-        if (index == COUNT_HIT || index == COUNT_MISS || index == COUNT_FILL || index == COUNT_EVICT ||
-            index == COUNT_SEARCH) begin
-          check(counts[index] == (model.counts[index] & 32'hFFFF_FFFF), $sformatf(
-                "%s: %s %0d, model %0d",
-                phase,
-                cal_counter_e'(index),
-                counts[index],
-                model.counts[index]
-                ));
-        end
-      end
       check(counts[COUNT_MERGE] <= counts[COUNT_HIT], $sformatf(
             "%s: MERGE %0d above HIT %0d", phase, counts[COUNT_MERGE], counts[COUNT_HIT]));
       check(counts[COUNT_PROBE] <= NUM_GROUPS * counts[COUNT_SEARCH], $sformatf(
@@ -600,6 +606,7 @@ module tb_fce;
   `include "tests/cal_test_rule_update.svh"
   `include "tests/cal_test_cases.svh"
   `include "tests/cal_test_coherence.svh"
+  `include "tests/cal_test_counters.svh"
 
   initial begin
     int seed;
@@ -648,6 +655,10 @@ module tb_fce;
       "coh_drained_owner_race": test_coh_drained_owner_race();
       "coh_update_stale_fill": test_coh_update_stale_fill();
       "coh_update_index_reuse": test_coh_update_index_reuse();
+      "counters_access": test_counters_access();
+      "counters_carry": test_counters_carry();
+      "counters_write_event": test_counters_write_event();
+      "counters_clear_event": test_counters_clear_event();
       default: $fatal(1, "unknown test %s", test_name);
     endcase
     finish_test();

@@ -130,8 +130,8 @@ task automatic coh_second_command(input cal_cmd_e command, input longint first_p
   end
 endtask
 
-task automatic coh_read_searches(output logic [31:0] searches);
-  reg_read(REG_COUNTER0 + 12'(4 * COUNT_SEARCH), searches);
+task automatic coh_read_searches(output logic [63:0] searches);
+  read_counter(COUNT_SEARCH, searches);
 endtask
 
 function automatic void coh_report();
@@ -213,8 +213,8 @@ task automatic test_coh_delete_takeover_order();
     int lower;
     bit error;
     longint point;
-    logic [31:0] searches_before;
-    logic [31:0] searches_after;
+    logic [63:0] searches_before;
+    logic [63:0] searches_after;
     flow  = random_frame(0, 100);
     other = random_frame(0, 100);
     coh_exact_rule(flow, 1'b1, best);
@@ -264,8 +264,8 @@ task automatic test_coh_takeover_same_cycle();
     int best;
     int victim;
     longint point;
-    logic [31:0] searches_before;
-    logic [31:0] searches_after;
+    logic [63:0] searches_before;
+    logic [63:0] searches_after;
     flow  = random_frame(0, 100);
     other = random_frame(0, 100);
     coh_exact_rule(flow, 1'b1, best);

@@ -76,9 +76,12 @@ task automatic reset_in_traffic(input cal_frame_t frames[$], input int handle_ba
   reg_set(REG_DEFAULT_ACTION, 32'h0);
   foreach (ResetCheckAddrs[index]) reg_read(ResetCheckAddrs[index], value);
   for (int counter = 0; counter < NUM_COUNTERS; counter++) begin
-    reg_read(REG_COUNTER0 + 12'(4 * counter), value);
+    logic [63:0] count;
+    reg_read(counter_addr(counter, 1'b1), value);
+    check(value == 0, $sformatf("counter %0d latch reads 0x%08h after reset", counter, value));
+    read_counter(counter, count);
     if (counter != COUNT_STALL)
-      check(value == 0, $sformatf("counter %0d reads %0d after reset", counter, value));
+      check(count == 0, $sformatf("counter %0d reads %0d after reset", counter, count));
   end
   check(model.outstanding == 0 && !hdr_ready, "header accepted before the engine was enabled");
 endtask
