@@ -33,6 +33,8 @@ package cal_model_pkg;
     bit                      hit;
     bit                      evict;
     string flow;
+    bit                      frag_wait;   // result comes from the fragment series
+    string                   frag_error;
   } cal_model_expect_t;
 
   typedef struct {
@@ -124,6 +126,8 @@ package cal_model_pkg;
     end
   endfunction
 
+  `include "cal_model_frag.svh"
+
   // REFERENCE MODEL
   class cal_model;
 
@@ -168,7 +172,12 @@ package cal_model_pkg;
     longint unsigned counts[NUM_COUNTERS];
     int outstanding;
 
+    // Fragment table, and the cycle the testbench is in
+    cal_model_frag frag;
+    longint now;
+
     function new();
+      frag = new();
       reset();
     endfunction
 
@@ -214,6 +223,7 @@ package cal_model_pkg;
       clear_cache();
       foreach (counts[index]) counts[index] = 0;
       outstanding = 0;
+      frag.reset();
     endfunction
 
     function void clear_cache();
@@ -225,6 +235,7 @@ package cal_model_pkg;
         end
         plru[set] = '0;
       end
+      frag.clear();
     endfunction
 
     // HASHES
@@ -406,6 +417,7 @@ package cal_model_pkg;
 
     function cal_model_expect_t accept(cal_model_header_t header);
       cal_model_expect_t expected;
+      cal_frag_route_t route;
       expected.parse = parse(header.data, header.frame_len, header.mac_error, header.port);
       expected.exception = expected.parse.exception;
       expected.rss_bank = rss_active;
@@ -416,7 +428,16 @@ package cal_model_pkg;
       expected.set = -1;
       expected.flow = $sformatf("%h", expected.parse.key);
       counts[COUNT_HEADER]++;
-      if (expected.exception != EXC_NONE) begin
+      route = frag.lookup(expected.parse, int'(header.handle), now,
+                          expected.parse.frag.is_fragment ? frag_set(expected.parse.frag.series) : 0,
+                          int'(frag_timeout), int'(frag_prescale));
+      expected.frag_error = route.error;
+      expected.frag_wait = route.kind == FRAG_ROUTE_WAIT || route.kind == FRAG_ROUTE_EITHER;
+      if (route.kind == FRAG_ROUTE_REFUSED) expected.exception = route.exception;
+      if (expected.frag_wait) begin
+        expected.action = '0;
+        expected.queue  = '0;
+      end else if (expected.exception != EXC_NONE) begin
         expected.action = exception_action;
         expected.queue  = '0;
         counts[COUNT_EXCEPTION]++;
@@ -428,9 +449,30 @@ package cal_model_pkg;
         expected.set = cache_set(expected.parse.key);
         cache_lookup(expected.parse.key, expected.rule, expected.set, expected.hit, expected.evict);
       end
+      if (route.kind == FRAG_ROUTE_FIRST) begin
+        frag.write_back(int'(header.handle), '{
+                        action: expected.action,
+                        queue: expected.queue,
+                        exception: expected.exception
+                        });
+      end
       bank_users[rss_active]++;
       outstanding++;
       return expected;
+    endfunction
+
+    // Checks a result that the fragment table decides and counts its exception.
+    function string frag_result(logic [HANDLE_WIDTH-1:0] handle, logic [EXC_WIDTH-1:0] exception,
+                                logic [ACTION_WIDTH-1:0] action, logic [QUEUE_WIDTH-1:0] queue);
+      string message;
+      bit timed_out;
+      bit waiting;
+      waiting = frag.waits.exists(int'(handle));
+      message = frag.result(int'(handle), cal_exc_e'(exception), action, queue, exception_action,
+                            now, timed_out);
+      if (timed_out) counts[COUNT_FRAG_TIMEOUT]++;
+      if (waiting && message == "" && exception != EXC_NONE) counts[COUNT_EXCEPTION]++;
+      return message;
     endfunction
 
     function void result_done(cal_model_expect_t expected);

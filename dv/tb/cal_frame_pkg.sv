@@ -261,4 +261,41 @@ package cal_frame_pkg;
     return level;
   endfunction
 
+  // FRAGMENTS
+  function automatic int ip_header_len(input cal_frame_level_t level);
+    /* verilator no_inline_task */
+    if (level.l3 == FRAME_L3_IPV4) return 20 + 4 * level.ipv4_option_words;
+    if (level.l3 == FRAME_L3_IPV6) begin
+      return 40 + level.ipv6_extensions * (level.ipv6_ext_len + 1) * 8 + (level.fragment ? 8 : 0);
+    end
+    return 0;
+  endfunction
+
+  // Start of the IP header that carries the fragment, outer or inner.
+  function automatic int fragment_l3_start(input cal_frame_t frame, input bit inner);
+    /* verilator no_inline_task */
+    int start;
+    start = 14 + 4 * frame.outer.tags;
+    if (!inner) return start;
+    start += ip_header_len(frame.outer) + (frame.tunnel == TUNNEL_VXLAN ? 16 : 8);
+    return start + 14 + 4 * frame.inner.tags;
+  endfunction
+
+  // One fragment of a datagram, carrying payload bytes from offset * 8 on. The frame
+  // length is set so that the IP lengths give exactly that payload.
+  function automatic cal_frame_t fragment_frame(input cal_frame_t frame, input bit inner,
+                                                input int offset, input int payload,
+                                                input bit more);
+    /* verilator no_inline_task */
+    cal_frame_level_t level;
+    level = inner ? frame.inner : frame.outer;
+    level.fragment = 1'b1;
+    level.fragment_offset = offset;
+    level.more_fragments = more;
+    if (inner) frame.inner = level;
+    else frame.outer = level;
+    frame.frame_len = fragment_l3_start(frame, inner) + ip_header_len(level) + payload;
+    return frame;
+  endfunction
+
 endpackage

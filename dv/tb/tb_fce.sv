@@ -166,11 +166,13 @@ module tb_fce;
     if (handle_open[hdr_handle]) fail($sformatf("handle %0d accepted while open", hdr_handle));
     else checks++;
     expected = model.accept(header);
+    if (expected.frag_error != "") fail(expected.frag_error);
     handle_open[hdr_handle] = 1'b1;
     handle_expect[hdr_handle] = expected;
     handle_cycle[hdr_handle] = cycle;
     handle_sequence[hdr_handle] = sequence_number;
-    if (expected.exception == EXC_NONE) flow_order[expected.flow].push_back(sequence_number);
+    if (expected.exception == EXC_NONE && !expected.frag_wait)
+      flow_order[expected.flow].push_back(sequence_number);
     sequence_number++;
     last_progress_cycle = cycle;
   endfunction
@@ -178,14 +180,18 @@ module tb_fce;
   function automatic void on_result();
     cal_model_expect_t expected;
     longint latency;
+    string frag_message;
     if (!handle_open[res_handle]) begin
       fail($sformatf("result for handle %0d that is not open", res_handle));
       return;
     end
     expected = handle_expect[res_handle];
     latency  = res_first_cycle - handle_cycle[res_handle];
+    frag_message = model.frag_result(res_handle, res_exception, res_action, res_rss_queue);
     // Messages are formatted only on a mismatch, to keep the monitor fast.
-    if (res_exception == expected.exception && res_action == expected.action &&
+    if (expected.frag_wait) begin
+      check(frag_message == "", frag_message);
+    end else if (res_exception == expected.exception && res_action == expected.action &&
         res_rss_queue == expected.queue) begin
       checks++;
     end else begin
@@ -204,7 +210,7 @@ module tb_fce;
            expected.parse.key
            ));
     end
-    if (expected.exception == EXC_NONE) begin
+    if (expected.exception == EXC_NONE && !expected.frag_wait) begin
       if (flow_order[expected.flow].size() == 0 || flow_order[expected.flow][0] != handle_sequence[res_handle]) begin
         fail($sformatf("handle %0d left out of flow order (key %h)", res_handle, expected.parse.key
              ));
@@ -274,6 +280,7 @@ module tb_fce;
   // Sampled at the clock edge, before the design's registers update.
   always @(posedge clk) begin
     cycle++;
+    model.now = cycle;
     if (rst_n) begin
       if (hdr_valid && !hdr_ready) stall_cycles++;
       if (res_valid && !res_waiting_q) res_first_cycle = cycle;
@@ -562,8 +569,9 @@ module tb_fce;
           ));
     check(counts[COUNT_STALL] == (stall_cycles & 32'hFFFF_FFFF), $sformatf(
           "%s: STALL %0d, observed %0d", phase, counts[COUNT_STALL], stall_cycles));
-    check(counts[COUNT_FRAG_TIMEOUT] == 0, $sformatf(
-          "%s: FRAG_TIMEOUT %0d", phase, counts[COUNT_FRAG_TIMEOUT]));
+    check(counts[COUNT_FRAG_TIMEOUT] == (model.counts[COUNT_FRAG_TIMEOUT] & 32'hFFFF_FFFF),
+          $sformatf("%s: FRAG_TIMEOUT %0d, model %0d", phase, counts[COUNT_FRAG_TIMEOUT],
+                    model.counts[COUNT_FRAG_TIMEOUT]));
     if (cache_exact) begin
       foreach (counts[index]) begin
         if (index == COUNT_HIT || index == COUNT_MISS || index == COUNT_FILL || index == COUNT_EVICT ||
@@ -600,6 +608,7 @@ module tb_fce;
   `include "tests/cal_test_rule_update.svh"
   `include "tests/cal_test_cases.svh"
   `include "tests/cal_test_coherence.svh"
+  `include "tests/cal_test_frag.svh"
 
   initial begin
     int seed;
@@ -648,6 +657,14 @@ module tb_fce;
       "coh_drained_owner_race": test_coh_drained_owner_race();
       "coh_update_stale_fill": test_coh_update_stale_fill();
       "coh_update_index_reuse": test_coh_update_index_reuse();
+      "frag_series": test_frag_series();
+      "frag_miss_timeout": test_frag_miss_timeout();
+      "frag_dense": test_frag_dense();
+      "frag_zipf": test_frag_zipf();
+      "frag_tunnel": test_frag_tunnel();
+      "frag_order": test_frag_order();
+      "frag_exception": test_frag_exception();
+      "frag_limits": test_frag_limits();
       default: $fatal(1, "unknown test %s", test_name);
     endcase
     finish_test();

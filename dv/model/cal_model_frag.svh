@@ -1,0 +1,441 @@
+// FRAGMENT TABLE CONSTANTS
+localparam longint CAL_FRAG_D_OFFSET = 10;  // acceptance to the D stage
+// Widens both timeout edges to cover D-stage skew between two headers and the sweep.
+localparam longint CAL_FRAG_EDGE_MARGIN = 64;
+// A write-back reaches the series at most this long after the first fragment's result leaves.
+localparam longint CAL_FRAG_WRITEBACK_SLACK = 64;
+localparam longint CAL_FRAG_RELEASE_BOUND = 1024;  // result known to a parked fragment's result
+
+typedef enum int {
+  FRAG_ROUTE_NONE,     // not handled by the table
+  FRAG_ROUTE_FIRST,    // classified through the cache, result written back
+  FRAG_ROUTE_WAIT,     // result comes from the series
+  FRAG_ROUTE_REFUSED,  // fragment table exception
+  FRAG_ROUTE_EITHER    // overlap, or parks in a new series if the old one was already freed
+} cal_frag_route_e;
+
+typedef struct {
+  cal_frag_route_e kind;
+  cal_exc_e        exception;
+  string           error;
+} cal_frag_route_t;
+
+// ONE SERIES
+class cal_frag_series;
+  cal_frag_key_t key;
+  logic [VNI_WIDTH-1:0] scope;
+  int set;
+  int serial;
+  longint alloc_cycle;
+  longint expire_min;
+  longint expire_max;
+  int range_start[$];
+  int range_end[$];
+  int total_len;
+  bit phantom;  // may or may not exist, see FRAG_ROUTE_EITHER
+
+  bit first_seen;
+  longint first_cycle;
+  longint first_done;  // transfer cycle of the first fragment's result, -1 before
+  cal_frag_result_t result;
+
+  longint waiting[$];  // open fragments that take the series result, by order
+  longint last_done;
+  bit timed_out;
+
+  function new(cal_frag_key_t key, logic [VNI_WIDTH-1:0] scope, int set, int serial,
+               longint now, int timeout, int prescale);
+    longint tick;
+    this.key = key;
+    this.scope = scope;
+    this.set = set;
+    this.serial = serial;
+    alloc_cycle = now;
+    tick = longint'(prescale) + 1;
+    expire_min = now + (longint'(timeout) - 1) * tick - CAL_FRAG_EDGE_MARGIN;
+    expire_max = now + (longint'(timeout) + 2) * tick + CAL_FRAG_EDGE_MARGIN;
+    total_len = -1;
+    phantom = 1'b0;
+    first_seen = 1'b0;
+    first_cycle = -1;
+    first_done = -1;
+    result = '0;
+    last_done = -1;
+    timed_out = 1'b0;
+  endfunction
+
+  function bit complete();
+    return total_len >= 0 && range_start.size() == 1 && range_start[0] == 0 &&
+        range_end[0] == total_len;
+  endfunction
+
+  // Freed once complete, known and without parked fragments. Taken as certain only when the
+  // first fragment's result and every waiting fragment's result have left the engine.
+  function bit surely_closed(longint now);
+    if (!complete() || first_done < 0 || waiting.size() != 0) return 1'b0;
+    return now >= first_done + CAL_FRAG_WRITEBACK_SLACK &&
+        now >= last_done + CAL_FRAG_WRITEBACK_SLACK;
+  endfunction
+
+  // 2 present, 1 unknown, 0 freed
+  function int presence(longint now);
+    if (timed_out || now >= expire_max) return 0;
+    if (phantom) return 1;
+    if (now + CAL_FRAG_D_OFFSET >= expire_min) return 1;
+    if (complete()) begin
+      if (surely_closed(now)) return 0;
+      if (now >= first_cycle + CAL_FRAG_D_OFFSET) return 1;
+    end
+    return 2;
+  endfunction
+
+  function string range_check(int start, int stop, bit last, output cal_exc_e code);
+    int merged;
+    code = EXC_NONE;
+    foreach (range_start[index]) begin
+      if (start < range_end[index] && stop > range_start[index]) code = EXC_FRAG_OVERLAP;
+    end
+    if (total_len >= 0 && stop > total_len) code = EXC_FRAG_OVERLAP;
+    if (last && total_len >= 0 && stop != total_len) code = EXC_FRAG_OVERLAP;
+    if (code != EXC_NONE) return "";
+    merged = range_start.size() + 1;
+    foreach (range_start[index]) begin
+      if (range_end[index] == start || range_start[index] == stop) merged--;
+    end
+    if (merged > int'(FRAG_RANGES)) begin
+      code = EXC_FRAG_RANGE_FULL;
+      return "";
+    end
+    if (last && total_len < 0) begin
+      foreach (range_end[index]) begin
+        if (range_end[index] > stop) begin
+          return $sformatf("series %0d: last fragment ends at %0d below a recorded range", serial,
+                           stop);
+        end
+      end
+    end
+    return "";
+  endfunction
+
+  function void record(int start, int stop, bit last);
+    int position;
+    if (last) total_len = stop;
+    for (int index = range_start.size() - 1; index >= 0; index--) begin
+      if (range_end[index] == start) begin
+        start = range_start[index];
+        range_start.delete(index);
+        range_end.delete(index);
+      end else if (range_start[index] == stop) begin
+        stop = range_end[index];
+        range_start.delete(index);
+        range_end.delete(index);
+      end
+    end
+    position = 0;
+    while (position < range_start.size() && range_start[position] < start) position++;
+    range_start.insert(position, start);
+    range_end.insert(position, stop);
+  endfunction
+
+endclass
+
+// A fragment whose result depends on its series
+class cal_frag_wait;
+  cal_frag_series series;
+  int handle;
+  longint order;  // acceptance order among waiting fragments
+  longint accept_cycle;
+  bit either;  // FRAG_OVERLAP is allowed as well
+endclass
+
+// SERIES TABLE
+class cal_model_frag;
+  cal_frag_series entries[$];
+  cal_frag_wait waits[int];
+  cal_frag_series firsts[int];
+  longint next_order;
+  int serial;
+  longint release_max;  // first fragment's result to a waiting fragment's result
+  longint park_max;  // acceptance to result of a fragment that waited
+  int timeouts_seen;
+  int either_overlap;
+  int either_timeout;
+
+  function new();
+    reset();
+  endfunction
+
+  function void reset();
+    entries.delete();
+    waits.delete();
+    firsts.delete();
+    next_order = 0;
+    serial = 0;
+    release_max = 0;
+    park_max = 0;
+    timeouts_seen = 0;
+    either_overlap = 0;
+    either_timeout = 0;
+  endfunction
+
+  // A cache hash key write clears every series. The engine is empty then.
+  function void clear();
+    entries.delete();
+  endfunction
+
+  function int open_waits();
+    return waits.size();
+  endfunction
+
+  // Fragments that are parked for certain: their series result cannot be known yet.
+  function int surely_parked(longint now);
+    int count;
+    count = 0;
+    foreach (waits[handle]) begin
+      cal_frag_series series;
+      series = waits[handle].series;
+      if (!waits[handle].either && !series.timed_out &&
+          now + CAL_FRAG_D_OFFSET < series.expire_min &&
+          (!series.first_seen || now < series.first_cycle + CAL_FRAG_D_OFFSET)) begin
+        count++;
+      end
+    end
+    return count;
+  endfunction
+
+  // Series that may hold a way of the set: surely present and perhaps present.
+  function void set_load(int set, longint now, output int sure, output int maybe);
+    sure  = 0;
+    maybe = 0;
+    foreach (entries[index]) begin
+      if (entries[index].set == set) begin
+        case (entries[index].presence(now))
+          2: sure++;
+          1: maybe++;
+          default: ;
+        endcase
+      end
+    end
+  endfunction
+
+  function void prune(longint now);
+    for (int index = entries.size() - 1; index >= 0; index--) begin
+      if (entries[index].presence(now) == 0) begin
+        if (now >= entries[index].expire_max) entries[index].timed_out = 1'b1;
+        entries.delete(index);
+      end
+    end
+  endfunction
+
+  // LOOKUP AT ACCEPTANCE
+  function cal_frag_route_t lookup(cal_parse_t parse, int handle, longint now, int set,
+                                   int timeout, int prescale);
+    cal_frag_route_t route;
+    cal_frag_series series;
+    cal_exc_e code;
+    int start;
+    int stop;
+    int sure;
+    int maybe;
+    int found;
+    bit last;
+
+    route.kind = FRAG_ROUTE_NONE;
+    route.exception = EXC_NONE;
+    route.error = "";
+    if (!parse.frag.is_fragment) return route;
+    if (parse.exception != EXC_NONE && (!parse.frag.is_first || parse.exception == EXC_MAC_ERROR)) begin
+      return route;
+    end
+
+    // Series lookup
+    prune(now);
+    found = -1;
+    foreach (entries[index]) begin
+      if (entries[index].key == parse.frag.series && entries[index].scope == parse.frag.vni) begin
+        found = index;
+      end
+    end
+    start = 8 * int'(parse.frag.offset);
+    stop  = start + int'(parse.frag.payload_len);
+    last  = !parse.frag.more_fragments;
+    if (found >= 0 && entries[found].presence(now) == 1) begin
+      series = entries[found];
+      // A completed series that may already be gone: an overlap if present, a new series if not
+      void'(series.range_check(start, stop, last, code));
+      if (series.complete() && !series.phantom && now + CAL_FRAG_D_OFFSET < series.expire_min &&
+          code == EXC_FRAG_OVERLAP && parse.exception == EXC_NONE && !parse.frag.is_first) begin
+        set_load(set, now, sure, maybe);
+        if (sure + maybe - 1 >= int'(FRAG_WAYS) || open_waits() + 1 >= int'(FRAG_PARK_SLOTS)) begin
+          route.error = $sformatf("fragment handle %0d: outcome not decided by the test", handle);
+        end
+        series = new(parse.frag.series, parse.frag.vni, set, serial++, now, timeout, prescale);
+        series.phantom = 1'b1;
+        entries.push_back(series);
+        add_wait(series, handle, now, 1'b1);
+        route.kind = FRAG_ROUTE_EITHER;
+        return route;
+      end
+      route.error = $sformatf(
+          "fragment handle %0d: series %0d looked up near its timeout or freeing", handle,
+          series.serial);
+    end
+
+    if (found < 0) begin
+      set_load(set, now, sure, maybe);
+      if (sure >= int'(FRAG_WAYS)) begin
+        route.kind = parse.exception == EXC_NONE ? FRAG_ROUTE_REFUSED : FRAG_ROUTE_NONE;
+        route.exception = EXC_FRAG_SET_FULL;
+        return route;
+      end
+      if (sure + maybe >= int'(FRAG_WAYS)) begin
+        route.error = $sformatf("fragment handle %0d: set %0d may or may not be full", handle, set);
+      end
+      series = new(parse.frag.series, parse.frag.vni, set, serial++, now, timeout, prescale);
+      entries.push_back(series);
+    end else begin
+      series = entries[found];
+    end
+
+    // Ranges
+    route.error = {route.error, series.range_check(start, stop, last, code)};
+    if (code != EXC_NONE) begin
+      route.kind = parse.exception == EXC_NONE ? FRAG_ROUTE_REFUSED : FRAG_ROUTE_NONE;
+      route.exception = code;
+      return route;
+    end
+    series.record(start, stop, last);
+
+    // First fragment
+    if (parse.frag.is_first) begin
+      series.first_seen  = 1'b1;
+      series.first_cycle = now;
+      firsts[handle] = series;
+      route.kind = FRAG_ROUTE_FIRST;
+      return route;
+    end
+
+    // Park or leave
+    if ((!series.first_seen || now < series.first_cycle + CAL_FRAG_D_OFFSET ||
+         series.waiting.size() != 0) && surely_parked(now) >= int'(FRAG_PARK_SLOTS)) begin
+      route.kind = FRAG_ROUTE_REFUSED;
+      route.exception = EXC_FRAG_PARK_FULL;
+      return route;
+    end
+    if (open_waits() >= int'(FRAG_PARK_SLOTS)) begin
+      route.error = {
+        route.error,
+        $sformatf("fragment handle %0d: the park pool may or may not be full", handle)
+      };
+    end
+    add_wait(series, handle, now, 1'b0);
+    route.kind = FRAG_ROUTE_WAIT;
+    return route;
+  endfunction
+
+  function void add_wait(cal_frag_series series, int handle, longint now, bit either);
+    cal_frag_wait item;
+    item = new();
+    item.series = series;
+    item.handle = handle;
+    item.order = next_order++;
+    item.accept_cycle = now;
+    item.either = either;
+    waits[handle] = item;
+    series.waiting.push_back(item.order);
+  endfunction
+
+  function void write_back(int handle, cal_frag_result_t result);
+    if (firsts.exists(handle)) firsts[handle].result = result;
+  endfunction
+
+  // RESULTS
+  // Checks a result against the allowed set. timed_out is set for an allowed FRAG_TIMEOUT.
+  function string result(int handle, cal_exc_e exception, logic [ACTION_WIDTH-1:0] action,
+                         logic [QUEUE_WIDTH-1:0] queue, logic [ACTION_WIDTH-1:0] exception_action,
+                         longint now, output bit timed_out);
+    cal_frag_wait item;
+    cal_frag_series series;
+    cal_frag_result_t observed;
+    longint known;
+    bit result_allowed;
+    bit timeout_allowed;
+    string message;
+
+    timed_out = 1'b0;
+    if (firsts.exists(handle)) begin
+      firsts[handle].first_done = now;
+      firsts.delete(handle);
+      return "";
+    end
+    if (!waits.exists(handle)) return "";
+    item   = waits[handle];
+    series = item.series;
+    waits.delete(handle);
+    foreach (series.waiting[position]) begin
+      if (series.waiting[position] == item.order) begin
+        series.waiting.delete(position);
+        break;
+      end
+    end
+    series.last_done = now;
+    observed = '{action: action, queue: queue, exception: exception};
+
+    // Overlap in a series that was still present
+    if (item.either && exception == EXC_FRAG_OVERLAP && action == exception_action && queue == 0) begin
+      either_overlap++;
+      return "";
+    end
+
+    // The series result, in acceptance order
+    result_allowed = series.first_seen && !series.phantom;
+    if (result_allowed && observed == series.result) begin
+      if (series.waiting.size() != 0 && series.waiting[0] < item.order) begin
+        return $sformatf("fragment handle %0d left before an earlier fragment of series %0d",
+                         handle, series.serial);
+      end
+      known = series.first_done >= 0 ? series.first_done : now;
+      if (known < item.accept_cycle) known = item.accept_cycle;
+      if (now - known > release_max) release_max = now - known;
+      if (now - item.accept_cycle > park_max) park_max = now - item.accept_cycle;
+      return "";
+    end
+
+    // Timeout: never before the series can expire, and only while it may still be parked
+    timeout_allowed = now >= series.expire_min;
+    if (series.first_seen && series.first_done >= 0) begin
+      known = series.first_done + CAL_FRAG_WRITEBACK_SLACK;
+      if (known < item.accept_cycle) known = item.accept_cycle;
+      if (known + CAL_FRAG_RELEASE_BOUND < series.expire_min) timeout_allowed = 1'b0;
+    end
+    if (timeout_allowed && exception == EXC_FRAG_TIMEOUT && action == exception_action &&
+        queue == 0) begin
+      timed_out = 1'b1;
+      timeouts_seen++;
+      if (item.either) either_timeout++;
+      if (now - item.accept_cycle > park_max) park_max = now - item.accept_cycle;
+      return "";
+    end
+
+    message = $sformatf(
+        "fragment handle %0d of series %0d: observed exception %0d action 0x%04h queue %0d,",
+        handle, series.serial, exception, action, queue);
+    if (result_allowed) begin
+      message = {
+        message,
+        $sformatf(
+            " expected exception %0d action 0x%04h queue %0d",
+            series.result.exception,
+            series.result.action,
+            series.result.queue
+        )
+      };
+    end else begin
+      message = {message, " series has no first fragment result"};
+    end
+    if (timeout_allowed) message = {message, " or FRAG_TIMEOUT"};
+    if (item.either) message = {message, " or FRAG_OVERLAP"};
+    return message;
+  endfunction
+
+endclass
