@@ -410,7 +410,7 @@ Results
      - 0
      - the series' code
 
-The last three rows apply once the fragment table is built, see Fragment Table. Until then every fragment is classified on its own key like any other packet.
+The last three rows are described under Fragment Table.
 
 A result with a nonzero exception code never carries a rule's action, and its header is never cached. The action of a hit or miss is read from the action RAM once, when the header's rule is known, so a later rule that reuses the index cannot change it. A write to ``DEFAULT_ACTION`` or ``EXCEPTION_ACTION`` applies to every header accepted after the write completes. For headers in flight at that time it may or may not apply, so tests change these registers only while the engine is empty.
 
@@ -419,7 +419,15 @@ Result Order
 
 Results of headers with equal keys and no exception leave in acceptance order. Order between different keys is free. Exception results are free relative to every other result.
 
-With the fragment table built, the rule above covers every header except non-first fragments. A series' non-first fragments leave in their acceptance order. Their order relative to the series' first fragment, and to other headers, is free.
+Non-first fragments are the exception to this rule. A series' non-first fragments leave in their acceptance order, whether they leave at D or from the park pool. Their order relative to the series' first fragment, and to other headers, is free.
+
+Three sources feed the result port register, at most one per cycle, in this order of priority:
+
+1. results released by the miss tracker,
+2. parked fragments released by the fragment table,
+3. pipeline results from D (cache hits, parser exceptions and the fragment table's own results at D), in D order.
+
+A source that is passed over keeps its result and tries again in the next cycle. Released miss results go first because a flow's later hits must leave behind its released chain. A result that carries a fragment write-back waits while the table cannot take the write-back (see Fragment Table), and no result from a lower source passes it in that time.
 
 Rules
 -----
@@ -514,7 +522,7 @@ While a rule update is in flight, entries made stale by the update are invalidat
 Fragment Table
 --------------
 
-The fragment table gives non-first fragments, which carry no ports, the result of their series' first fragment. The table is built as a unit but is not yet connected in the engine. Until it is, fragments are classified on their own key like any other packet, so non-first fragments are classified with zero ports.
+The fragment table gives non-first fragments, which carry no ports, the result of their series' first fragment. It decides each marked fragment at D, in the same cycle and in the same order as the cache.
 
 The table holds 256 series in 64 sets of 4 ways, indexed by the fragment set hash. A series matches a fragment when its series key and scope are equal. Each series records up to 8 disjoint byte ranges, the total datagram length once the last fragment is seen, and the result once its first fragment's result is known. Up to 64 fragments can be parked across all series. A marked fragment without a parser exception is handled at D as follows.
 
@@ -523,6 +531,10 @@ The table holds 256 series in 64 sets of 4 ways, indexed by the fragment set has
 * The first fragment is classified through the cache like any packet, and its result (action and queue, or exception code) is written back to its series when known.
 * A non-first fragment whose series has a known result and no parked fragments leaves with that result. Otherwise it is parked, or gets ``FRAG_PARK_FULL`` when all 64 slots are in use. Parked fragments leave in acceptance order once the result is known. A series keeps its parked fragments in order after its result is known, so later fragments queue behind them.
 * A series is freed when its ranges cover the whole datagram, its result is known and its parked list is empty.
+
+We say that the table bypasses a header when it gives the header's result itself. It bypasses every non-first fragment without a parser exception, and a first fragment without a parser exception that gets a fragment table code. A bypassed header does not look up the cache. It installs and touches no way, takes no miss tracker entry and counts in none of ``HIT``, ``MISS``, ``MERGE`` and ``EVICT``. It leaves at D with a fragment table code or the series result, or it is parked. Every other header, first fragments included, looks up the cache as described under Flow Cache Replacement.
+
+A first fragment that the table accepts carries its series' index and generation through the cache. Its result is written back to the series when the result enters the result port register: for a hit after the action RAM read, and for a miss or merge when the miss tracker releases it. The written result is the one the first fragment leaves with (action and queue, exception code zero). The table takes one write-back per cycle and signals when it can take one. While it cannot, a first fragment's result waits in front of the port with the results behind it (see Result Order). The table holds the pipeline while its write-back queue fills and serves the queue ahead of new lookups, so the wait is bounded and no result or write-back is lost.
 
 A first fragment whose series key could be read and whose result is a parser exception other than ``MAC_ERROR`` allocates or finds its series like any first fragment and writes that code back. The series' other fragments then receive the code with ``EXCEPTION_ACTION`` and queue 0. A first fragment with ``MAC_ERROR`` and any non-first fragment with a parser exception leave with their own exception and leave the series unchanged.
 
@@ -708,9 +720,9 @@ With no update in flight, ``HIT``, ``MISS``, ``EVICT`` and, once the engine is e
 Reset
 -----
 
-``rst_n`` asserts asynchronously, and its deassertion is synchronized inside the engine. While ``rst_n`` is low, and until the synchronized reset ends, ``hdr_ready``, ``pready`` and ``res_valid`` are low, so no port accepts or offers a transfer. A header or an APB access offered during that time waits.
+``rst_n`` asserts asynchronously, and its deassertion is synchronized inside the engine. The fragment table is reset with the rest of the engine, so its series, parked fragments and queued write-backs are cleared together with the cache and the miss tracker that could have answered them. While ``rst_n`` is low, and until the synchronized reset ends, ``hdr_ready``, ``pready`` and ``res_valid`` are low, so no port accepts or offers a transfer. A header or an APB access offered during that time waits.
 
-Reset clears the cache and fragment table state, the RSS copies, the cache hash key and every register to their reset values. The rule store and action RAM are cleared by an init sweep of at most 4,096 cycles that starts when reset ends. Until the sweep ends, ``hdr_ready`` stays low and rule commands complete with ``BUSY``, while every other register access works from the first cycle after reset. The engine leaves reset disabled, and software sets ``CTRL.enable`` after configuring it. A reset in mid-traffic drops every header in flight without a result.
+Reset clears the cache and fragment table state, the RSS copies, the cache hash key and every register to their reset values. The rule store and action RAM are cleared by an init sweep of at most 4,096 cycles that starts when reset ends. Until the sweep ends, ``hdr_ready`` stays low and rule commands complete with ``BUSY``, while every other register access works from the first cycle after reset. The engine leaves reset disabled, and software sets ``CTRL.enable`` after configuring it. A reset in mid-traffic drops every header in flight without a result, parked fragments included.
 
 Concurrent Requests
 -------------------
@@ -747,5 +759,7 @@ Concurrent Requests
      - a header accepted in the cycle the write completes is processed, and ``hdr_ready`` is low from the next cycle
    * - a first fragment's write-back and the timeout of its series
      - order free. Each parked fragment leaves exactly once, with the series result or with ``FRAG_TIMEOUT``, and a write-back that arrives after the series was freed is dropped
-   * - a released miss result and a pipeline result for the result port
-     - released results go first, subject to the per-flow order rule
+   * - a released miss result, a parked fragment and a pipeline result for the result port
+     - the miss tracker's result goes first, then the parked fragment, then the pipeline result (see Result Order)
+   * - a first fragment's write-back and a full write-back queue in the fragment table
+     - the first fragment's result and every result behind it wait until the table can take the write-back, then the result and its write-back go in one cycle

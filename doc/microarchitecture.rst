@@ -75,6 +75,8 @@ A landing fill is also written into the read data held at S8, in the skid and at
 
 A pipeline result of flow F can wait in the arbiter's queue while F's way is evicted and F misses again. Every allocation therefore records the count of pipeline results issued so far, and the entry releases nothing until the arbiter has sent that many. This keeps the released result behind the queued one.
 
+The fragment table decides the same header as the cache at D. A header that the table bypasses takes no cache action, and the table's own S10 result shares the arbiter queue with the cache's S10 results. Those entries carry a flag and are not counted in the pipeline result count above, because a non-first fragment has no order to keep against a miss. A first fragment's tag rides in the S10 register, the merge pool slot and the tracker's release queue, and the arbiter writes the result back to the table in the cycle it loads it into the port register. The arbiter serves the miss tracker first, then parked fragments, then the pipeline queue. A tagged result waits while the table's write-back ready is low, and nothing from a lower source passes it in that time, which keeps flows behind their released chains. The table's pipeline hold is a flop of its own, ORed with the cache's hold flop.
+
 Rule search
 -----------
 

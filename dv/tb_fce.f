@@ -9,6 +9,7 @@ dv/bfm/cal_hdr_driver.sv
 dv/bfm/cal_res_sink.sv
 dv/bfm/cal_apb_master.sv
 dv/sva/cal_fce_sva.sv
+dv/sva/cal_fce_frag_sva.sv
 dv/sva/cal_sram_sp_checker.sv
 dv/sva/cal_regfile_checker.sv
 dv/sva/cal_ram_bind.sv
@@ -26,4 +27,6 @@ dv/sva/cal_rule_search_sva.sv
 dv/sva/cal_search_groups_sva.sv
 dv/sva/cal_search_probe_sva.sv
 dv/sva/cal_update_ctrl_sva.sv
+dv/sva/cal_frag_table_sva.sv
+dv/sva/cal_frag_park_sva.sv
 dv/tb/tb_fce.sv

@@ -59,4 +59,12 @@ package cal_cache_pkg;
     cal_cache_word_t            word;
   } cal_cache_fill_t;
 
+  // Pipeline result waiting in the arbiter
+  typedef struct packed {
+    logic          counted;    // from the cache, counted in the pipeline result sequence
+    logic          tag_valid;  // a first fragment, written back as it leaves
+    cal_frag_tag_t tag;
+    cal_result_t   result;
+  } cal_arb_entry_t;
+
 endpackage

@@ -3,6 +3,7 @@ rtl/cal_parser_pkg.sv
 rtl/cal_cache_pkg.sv
 rtl/cal_search_pkg.sv
 rtl/cal_tracker_pkg.sv
+rtl/cal_frag_pkg.sv
 rtl/cal_parser_l2.sv
 rtl/cal_parser_ip.sv
 rtl/cal_parser_hop.sv
@@ -33,6 +34,12 @@ rtl/cal_tracker_pick.sv
 rtl/cal_tracker_arbiter.sv
 rtl/cal_tracker_pool.sv
 rtl/cal_miss_tracker.sv
+rtl/cal_frag_ranges.sv
+rtl/cal_frag_banks.sv
+rtl/cal_frag_view.sv
+rtl/cal_frag_park.sv
+rtl/cal_frag_decide.sv
+rtl/cal_frag_table.sv
 rtl/cal_sram_sp.sv
 rtl/cal_regfile.sv
 rtl/cal_rst_sync.sv

@@ -76,10 +76,7 @@ module cal_fce
   cal_parse_t                    parser_result_s7;
   cal_sideband_t                 parser_sideband_s7;
   logic [CACHE_SET_WIDTH-1:0]    hash_cache_set_s7;
-  // The fragment set index waits for the fragment table.
-  /* verilator lint_off UNUSEDSIGNAL */
   logic [FRAG_SET_WIDTH-1:0]     hash_frag_set_s7;
-  /* verilator lint_on UNUSEDSIGNAL */
   logic [QUEUE_WIDTH-1:0]        hash_queue_s9;
 
   // CACHE AND MISS TRACKER
@@ -92,6 +89,8 @@ module cal_fce
   logic [MISS_ID_WIDTH-1:0]      cache_tracker_merge_entry_d;
   logic [HANDLE_WIDTH-1:0]       cache_tracker_handle_d;
   logic [QUEUE_WIDTH-1:0]        cache_tracker_queue_d;
+  logic                          cache_tracker_tag_valid_d;
+  cal_frag_tag_t                 cache_tracker_tag_d;
   logic                          tracker_cache_entry_avail;
   logic [MISS_ID_WIDTH-1:0]      tracker_cache_free_entry;
   logic [POOL_ID_WIDTH:0]        tracker_cache_pool_free;
@@ -176,14 +175,37 @@ module cal_fce
   cal_result_t                   cache_arb_result_s10;
   logic                          cache_arb_use_act_ram_s10;
   logic                          arb_cache_full;
+  logic                          cache_arb_tag_valid_s10;
+  cal_frag_tag_t                 cache_arb_tag_s10;
   logic                          tracker_arb_valid;
   cal_result_t                   tracker_arb_result;
+  logic                          tracker_arb_tag_valid;
+  cal_frag_tag_t                 tracker_arb_tag;
   logic                          arb_tracker_ready;
   cal_result_t                   res_result;
   logic                          arb_empty;
   logic [2:0]                    cache_valid_stages;
   logic [2:0]                    cache_epoch_stages;
   logic                          cache_empty;
+
+  // FRAGMENT TABLE
+  logic                          cache_frag_pop_d;
+  logic                          frag_cache_bypass_d;
+  logic                          frag_cache_tag_valid_d;
+  cal_frag_tag_t                 frag_cache_tag_d;
+  logic                          frag_cache_hold_req;
+  logic                          frag_arb_valid_s10;
+  cal_result_t                   frag_arb_result_s10;
+  logic                          frag_arb_release_valid;
+  cal_result_t                   frag_arb_release_result;
+  logic                          arb_frag_release_ready;
+  logic                          arb_frag_wb_valid;
+  cal_frag_tag_t                 arb_frag_wb_tag;
+  cal_frag_result_t              arb_frag_wb_result;
+  logic                          frag_arb_wb_ready;
+  logic [2:0]                    frag_valid_stages;
+  logic                          frag_empty;
+  logic                          frag_event_timeout;
 
   // EVENTS
   logic                          cache_event_hit;
@@ -204,8 +226,9 @@ module cal_fce
   assign hdr_ready  = rst_sync_n & search_init_done & cfg.enable & ~pipe_hold;
   assign hdr_accept = hdr_valid & hdr_ready;
 
-  assign engine_empty = (parser_valid_stages == '0) & (cache_valid_stages == '0) & tracker_empty
-      & arb_empty & cache_empty & search_idle;
+  assign engine_empty = (parser_valid_stages == '0) & (cache_valid_stages == '0)
+      & (frag_valid_stages == '0) & tracker_empty & arb_empty & cache_empty & frag_empty
+      & search_idle;
 
   // PARSER
   cal_parser u_parser (
@@ -265,6 +288,11 @@ module cal_fce
     .hash_cache_set_s7          (hash_cache_set_s7),
     .hash_queue_s9              (hash_queue_s9),
     .hash_cache_flush           (hash_cache_flush),
+    .cache_frag_pop_d           (cache_frag_pop_d),
+    .frag_cache_bypass_d        (frag_cache_bypass_d),
+    .frag_cache_tag_valid_d     (frag_cache_tag_valid_d),
+    .frag_cache_tag_d           (frag_cache_tag_d),
+    .frag_cache_hold_req        (frag_cache_hold_req),
     .update_epoch               (update_epoch),
     .update_cache_pending_valid (update_cache_pending_valid),
     .update_cache_pending_insert(update_cache_pending_insert),
@@ -285,6 +313,8 @@ module cal_fce
     .cache_tracker_merge_entry_d(cache_tracker_merge_entry_d),
     .cache_tracker_handle_d     (cache_tracker_handle_d),
     .cache_tracker_queue_d      (cache_tracker_queue_d),
+    .cache_tracker_tag_valid_d  (cache_tracker_tag_valid_d),
+    .cache_tracker_tag_d        (cache_tracker_tag_d),
     .tracker_cache_entry_avail  (tracker_cache_entry_avail),
     .tracker_cache_free_entry   (tracker_cache_free_entry),
     .tracker_cache_pool_free    (tracker_cache_pool_free),
@@ -310,6 +340,8 @@ module cal_fce
     .cache_arb_valid_s10        (cache_arb_valid_s10),
     .cache_arb_result_s10       (cache_arb_result_s10),
     .cache_arb_use_act_ram_s10  (cache_arb_use_act_ram_s10),
+    .cache_arb_tag_valid_s10    (cache_arb_tag_valid_s10),
+    .cache_arb_tag_s10          (cache_arb_tag_s10),
     .arb_cache_full             (arb_cache_full),
     .cache_valid_stages         (cache_valid_stages),
     .cache_epoch_stages         (cache_epoch_stages),
@@ -339,6 +371,8 @@ module cal_fce
     .cache_tracker_merge_entry_d(cache_tracker_merge_entry_d),
     .cache_tracker_handle_d     (cache_tracker_handle_d),
     .cache_tracker_queue_d      (cache_tracker_queue_d),
+    .cache_tracker_tag_valid_d  (cache_tracker_tag_valid_d),
+    .cache_tracker_tag_d        (cache_tracker_tag_d),
     .tracker_cache_entry_avail  (tracker_cache_entry_avail),
     .tracker_cache_free_entry   (tracker_cache_free_entry),
     .tracker_cache_pool_free    (tracker_cache_pool_free),
@@ -360,6 +394,8 @@ module cal_fce
     .search_tracker_resp_action (search_tracker_resp_action),
     .tracker_arb_valid          (tracker_arb_valid),
     .tracker_arb_result         (tracker_arb_result),
+    .tracker_arb_tag_valid      (tracker_arb_tag_valid),
+    .tracker_arb_tag            (tracker_arb_tag),
     .arb_tracker_ready          (arb_tracker_ready),
     .arb_tracker_pipe_done      (arb_tracker_pipe_done),
     .tracker_empty              (tracker_empty),
@@ -475,6 +511,36 @@ module cal_fce
     .search_update_generation_busy(search_update_generation_busy)
   );
 
+  // FRAGMENT TABLE
+  cal_frag_table u_frag_table (
+    .clk                    (clk),
+    .rst_n                  (rst_sync_n),
+    .cfg                    (cfg),
+    .pipe_hold              (pipe_hold),
+    .parser_valid_s7        (parser_valid_s7),
+    .parser_result_s7       (parser_result_s7),
+    .parser_sideband_s7     (parser_sideband_s7),
+    .hash_frag_set_s7       (hash_frag_set_s7),
+    .hash_cache_flush       (hash_cache_flush),
+    .cache_frag_pop_d       (cache_frag_pop_d),
+    .frag_cache_bypass_d    (frag_cache_bypass_d),
+    .frag_cache_tag_valid_d (frag_cache_tag_valid_d),
+    .frag_cache_tag_d       (frag_cache_tag_d),
+    .frag_cache_hold_req    (frag_cache_hold_req),
+    .frag_arb_valid_s10     (frag_arb_valid_s10),
+    .frag_arb_result_s10    (frag_arb_result_s10),
+    .frag_arb_release_valid (frag_arb_release_valid),
+    .frag_arb_release_result(frag_arb_release_result),
+    .arb_frag_release_ready (arb_frag_release_ready),
+    .arb_frag_wb_valid      (arb_frag_wb_valid),
+    .arb_frag_wb_tag        (arb_frag_wb_tag),
+    .arb_frag_wb_result     (arb_frag_wb_result),
+    .frag_arb_wb_ready      (frag_arb_wb_ready),
+    .frag_valid_stages      (frag_valid_stages),
+    .frag_empty             (frag_empty),
+    .frag_event_timeout     (frag_event_timeout)
+  );
+
   // RESULT ARBITER
   cal_result_arb u_result_arb (
     .clk                      (clk),
@@ -482,12 +548,25 @@ module cal_fce
     .cache_arb_valid_s10      (cache_arb_valid_s10),
     .cache_arb_result_s10     (cache_arb_result_s10),
     .cache_arb_use_act_ram_s10(cache_arb_use_act_ram_s10),
+    .cache_arb_tag_valid_s10  (cache_arb_tag_valid_s10),
+    .cache_arb_tag_s10        (cache_arb_tag_s10),
     .search_arb_act_data      (search_arb_act_data),
+    .frag_arb_valid_s10       (frag_arb_valid_s10),
+    .frag_arb_result_s10      (frag_arb_result_s10),
     .arb_cache_full           (arb_cache_full),
     .tracker_arb_valid        (tracker_arb_valid),
     .tracker_arb_result       (tracker_arb_result),
+    .tracker_arb_tag_valid    (tracker_arb_tag_valid),
+    .tracker_arb_tag          (tracker_arb_tag),
     .arb_tracker_ready        (arb_tracker_ready),
     .arb_tracker_pipe_done    (arb_tracker_pipe_done),
+    .frag_arb_release_valid   (frag_arb_release_valid),
+    .frag_arb_release_result  (frag_arb_release_result),
+    .arb_frag_release_ready   (arb_frag_release_ready),
+    .arb_frag_wb_valid        (arb_frag_wb_valid),
+    .arb_frag_wb_tag          (arb_frag_wb_tag),
+    .arb_frag_wb_result       (arb_frag_wb_result),
+    .frag_arb_wb_ready        (frag_arb_wb_ready),
     .res_valid                (res_valid),
     .res_ready                (res_ready),
     .res_result               (res_result),
@@ -512,7 +591,7 @@ module cal_fce
     events.fill         = cache_event_fill;
     events.evict        = cache_event_evict;
     events.exception    = arb_event_exception;
-    events.frag_timeout = 1'b0;
+    events.frag_timeout = frag_event_timeout;
     events.search       = search_event_search;
     events.probe        = search_event_probe;
     events.stall        = hdr_valid & ~hdr_ready;

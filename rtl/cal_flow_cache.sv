@@ -16,6 +16,12 @@ module cal_flow_cache
     input  logic          [ CACHE_SET_WIDTH-1:0] hash_cache_set_s7,
     input  logic          [     QUEUE_WIDTH-1:0] hash_queue_s9,
     input  logic                                 hash_cache_flush,
+    // fragment table at D
+    output logic                                 cache_frag_pop_d,
+    input  logic                                 frag_cache_bypass_d,
+    input  logic                                 frag_cache_tag_valid_d,
+    input  cal_frag_tag_t                        frag_cache_tag_d,
+    input  logic                                 frag_cache_hold_req,
     // pending rule of the update in flight
     input  logic                                 update_epoch,
     input  logic                                 update_cache_pending_valid,
@@ -38,6 +44,8 @@ module cal_flow_cache
     output logic          [   MISS_ID_WIDTH-1:0] cache_tracker_merge_entry_d,
     output logic          [    HANDLE_WIDTH-1:0] cache_tracker_handle_d,
     output logic          [     QUEUE_WIDTH-1:0] cache_tracker_queue_d,
+    output logic                                 cache_tracker_tag_valid_d,
+    output cal_frag_tag_t                        cache_tracker_tag_d,
     input  logic                                 tracker_cache_entry_avail,
     input  logic          [   MISS_ID_WIDTH-1:0] tracker_cache_free_entry,
     input  logic          [     POOL_ID_WIDTH:0] tracker_cache_pool_free,
@@ -67,6 +75,8 @@ module cal_flow_cache
     output logic                                 cache_arb_valid_s10,
     output cal_result_t                          cache_arb_result_s10,
     output logic                                 cache_arb_use_act_ram_s10,
+    output logic                                 cache_arb_tag_valid_s10,
+    output cal_frag_tag_t                        cache_arb_tag_s10,
     input  logic                                 arb_cache_full,
     // drain tracking
     output logic          [                 2:0] cache_valid_stages,
@@ -120,6 +130,7 @@ module cal_flow_cache
   // D FIFO: the head is decided, the skid catches the header that arrives while the hold
   // flop catches up with a stall at D.
   logic                                      pipe_hold_q;
+  logic                                      hold;
   logic                                      head_valid_q;
   cal_cache_header_t                         head_q;
   cal_cache_set_view_t                       head_view_q;
@@ -159,6 +170,7 @@ module cal_flow_cache
   logic                [     CACHE_WAYS-1:0] way_owner_pre;
   logic                [     CACHE_WAYS-1:0] way_stale;
   logic                                      found_stale;
+  logic                                      is_bypass;
   logic                                      is_exception;
   logic                                      is_reown;
   logic                                      is_hit;
@@ -186,13 +198,16 @@ module cal_flow_cache
   cal_cache_set_view_t                       skid_view_patched;
   cal_cache_set_view_t                       head_view_patched;
 
-  assign pipe_hold = pipe_hold_q;
+  // The fragment table raises its own hold from a flop of its own. The OR of the two flops
+  // drives the pipeline, so neither request waits a cycle for the other.
+  assign hold = pipe_hold_q || frag_cache_hold_req;
+  assign pipe_hold = hold;
 
   // S8 READ AND VIEW
   cal_cache_view u_view (
       .clk                       (clk),
       .rst_n                     (rst_n),
-      .pipe_hold                 (pipe_hold_q),
+      .pipe_hold                 (hold),
       .parser_valid_s7           (parser_valid_s7),
       .parser_result_s7          (parser_result_s7),
       .parser_sideband_s7        (parser_sideband_s7),
@@ -400,11 +415,16 @@ module cal_flow_cache
   assign victim_way = any_invalid ? invalid_way : tree_way;
 
   // Classification
-  assign is_exception = head_q.exception != EXC_NONE;
-  assign is_reown = !is_exception && found && found_stale;
-  assign is_hit = !is_exception && found && !found_stale && (found_valid || owner_drained);
-  assign is_merge = !is_exception && found && !found_stale && !found_valid && !owner_drained;
-  assign is_miss = !is_exception && !found;
+  // A header that the fragment table bypasses gets its result from the table and never looks
+  // up the cache. The table bypasses only headers without a parser exception.
+  assign is_bypass = frag_cache_bypass_d;
+  assign is_exception = !is_bypass && (head_q.exception != EXC_NONE);
+  assign is_reown = !is_bypass && !is_exception && found && found_stale;
+  assign is_hit = !is_bypass && !is_exception && found && !found_stale
+      && (found_valid || owner_drained);
+  assign is_merge = !is_bypass && !is_exception && found && !found_stale && !found_valid
+      && !owner_drained;
+  assign is_miss = !is_bypass && !is_exception && !found;
   assign needs_action_ram = is_hit && !hit_rule.no_match;
   assign pool_has_slot = tracker_cache_pool_free != '0;
 
@@ -421,7 +441,7 @@ module cal_flow_cache
 
   always_comb begin
     decide_go = 1'b0;
-    if (is_exception) begin
+    if (is_bypass || is_exception) begin
       decide_go = !arb_cache_full;
     end else if (is_hit) begin
       decide_go = !arb_cache_full && !(needs_action_ram && act_yield);
@@ -436,9 +456,10 @@ module cal_flow_cache
   end
 
   assign decide_pop_d         = head_valid_q && decide_go;
+  assign cache_frag_pop_d     = decide_pop_d;
   assign decide_install_d     = decide_pop_d && (is_miss || is_reown);
   assign decide_new_pending_d = decide_install_d && (head_state_q[decide_way_d] != WAY_PENDING);
-  assign decide_touch_d       = decide_pop_d && !is_exception;
+  assign decide_touch_d       = decide_pop_d && !is_bypass && !is_exception;
   assign decide_way_d         = is_miss ? victim_way : found_way;
   assign result_valid_d       = decide_pop_d && (is_exception || is_hit);
 
@@ -476,6 +497,8 @@ module cal_flow_cache
   assign cache_tracker_merge_entry_d      = found_owner;
   assign cache_tracker_handle_d           = head_q.sideband.handle;
   assign cache_tracker_queue_d            = head_queue;
+  assign cache_tracker_tag_valid_d        = frag_cache_tag_valid_d;
+  assign cache_tracker_tag_d              = frag_cache_tag_d;
   assign cache_search_req_valid_d         = decide_install_d;
   assign cache_search_req_entry_d         = tracker_cache_free_entry;
   assign cache_search_req_key_d           = head_q.key;
@@ -496,6 +519,8 @@ module cal_flow_cache
 
   always_ff @(posedge clk) begin
     if (result_valid_d) begin
+      cache_arb_tag_valid_s10        <= frag_cache_tag_valid_d;
+      cache_arb_tag_s10              <= frag_cache_tag_d;
       cache_arb_result_s10.handle    <= head_q.sideband.handle;
       cache_arb_result_s10.exception <= head_q.exception;
       cache_arb_result_s10.queue     <= is_exception ? '0 : head_queue;
@@ -522,7 +547,7 @@ module cal_flow_cache
   assign fill_drop = maint_fill_drop && !fill_clash;
 
   // D FIFO
-  assign push_s8 = !pipe_hold_q && view_valid_s8;
+  assign push_s8 = !hold && view_valid_s8;
   assign head_load = decide_pop_d || !head_valid_q;
   assign skid_load = (decide_pop_d && skid_valid_q)
       || (!decide_pop_d && head_valid_q && !skid_valid_q);
@@ -560,14 +585,14 @@ module cal_flow_cache
     end else begin
       if (head_load) begin
         head_valid_q  <= head_valid_next;
-        head_newest_q <= skid_valid_q ? (skid_newest_q && pipe_hold_q) : push_s8;
-      end else if (!pipe_hold_q) begin
+        head_newest_q <= skid_valid_q ? (skid_newest_q && hold) : push_s8;
+      end else if (!hold) begin
         head_newest_q <= 1'b0;
       end
       if (skid_load) begin
         skid_valid_q  <= skid_valid_next;
         skid_newest_q <= push_s8;
-      end else if (!pipe_hold_q) begin
+      end else if (!hold) begin
         skid_newest_q <= 1'b0;
       end
     end
@@ -680,7 +705,7 @@ module cal_flow_cache
     head_q.sideband.epoch, skid_q.sideband.epoch, view_header_s8.sideband.epoch
   };
   assign cache_empty = state_no_pending && maint_empty;
-  assign cache_event_stall = pipe_hold_q;
+  assign cache_event_stall = hold;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin

@@ -22,6 +22,8 @@ module cal_miss_tracker
     input  logic          [    MISS_ID_WIDTH-1:0] cache_tracker_merge_entry_d,
     input  logic          [     HANDLE_WIDTH-1:0] cache_tracker_handle_d,
     input  logic          [      QUEUE_WIDTH-1:0] cache_tracker_queue_d,
+    input  logic                                  cache_tracker_tag_valid_d,
+    input  cal_frag_tag_t                         cache_tracker_tag_d,
     output logic                                  tracker_cache_entry_avail,
     output logic          [    MISS_ID_WIDTH-1:0] tracker_cache_free_entry,
     output logic          [      POOL_ID_WIDTH:0] tracker_cache_pool_free,
@@ -46,6 +48,8 @@ module cal_miss_tracker
     // released results
     output logic                                  tracker_arb_valid,
     output cal_result_t                           tracker_arb_result,
+    output logic                                  tracker_arb_tag_valid,
+    output cal_frag_tag_t                         tracker_arb_tag,
     input  logic                                  arb_tracker_ready,
     input  logic          [TRACKER_SEQ_WIDTH-1:0] arb_tracker_pipe_done,
     output logic                                  tracker_empty,
@@ -94,6 +98,8 @@ module cal_miss_tracker
   logic             [       HANDLE_WIDTH-1:0]                    release_handle;
   logic             [        QUEUE_WIDTH-1:0]                    release_queue;
   logic             [      POOL_ID_WIDTH-1:0]                    release_link;
+  logic                                                          release_tag_valid;
+  cal_frag_tag_t                                                 release_tag;
 
   // Append
   logic                                                          append_valid;
@@ -121,6 +127,8 @@ module cal_miss_tracker
 
   // Release FIFO
   cal_result_t      [ RELEASE_FIFO_DEPTH-1:0]                    out_q;
+  logic             [ RELEASE_FIFO_DEPTH-1:0]                    out_tag_valid_q;
+  cal_frag_tag_t    [ RELEASE_FIFO_DEPTH-1:0]                    out_tag_q;
   logic             [RELEASE_COUNT_WIDTH-1:0]                    out_count_q;
   logic             [RELEASE_COUNT_WIDTH-1:0]                    out_count_next;
   logic                                                          out_read_q;
@@ -198,20 +206,24 @@ module cal_miss_tracker
   assign link_valid = cache_tracker_merge_valid_d && link_behind[cache_tracker_merge_entry_d];
 
   cal_tracker_pool u_pool (
-      .clk            (clk),
-      .rst_n          (rst_n),
-      .append_valid   (append_valid),
-      .append_handle  (cache_tracker_handle_d),
-      .append_queue   (cache_tracker_queue_d),
-      .link_valid     (link_valid),
-      .link_slot      (tail_q[cache_tracker_merge_entry_d]),
-      .pool_free_slot (pool_free_slot),
-      .pool_free_count(tracker_cache_pool_free),
-      .release_valid  (release_fire),
-      .release_slot   (release_slot),
-      .release_handle (release_handle),
-      .release_queue  (release_queue),
-      .release_link   (release_link)
+      .clk              (clk),
+      .rst_n            (rst_n),
+      .append_valid     (append_valid),
+      .append_handle    (cache_tracker_handle_d),
+      .append_queue     (cache_tracker_queue_d),
+      .append_tag_valid (cache_tracker_tag_valid_d),
+      .append_tag       (cache_tracker_tag_d),
+      .link_valid       (link_valid),
+      .link_slot        (tail_q[cache_tracker_merge_entry_d]),
+      .pool_free_slot   (pool_free_slot),
+      .pool_free_count  (tracker_cache_pool_free),
+      .release_valid    (release_fire),
+      .release_slot     (release_slot),
+      .release_handle   (release_handle),
+      .release_queue    (release_queue),
+      .release_tag_valid(release_tag_valid),
+      .release_tag      (release_tag),
+      .release_link     (release_link)
   );
 
   // CHAINS
@@ -473,11 +485,15 @@ module cal_miss_tracker
       out_q[out_write_q].action    <= info_q[release_entry_q].action;
       out_q[out_write_q].queue     <= release_queue;
       out_q[out_write_q].exception <= EXC_NONE;
+      out_tag_valid_q[out_write_q] <= release_tag_valid;
+      out_tag_q[out_write_q]       <= release_tag;
     end
   end
 
-  assign tracker_arb_valid  = out_count_q != '0;
+  assign tracker_arb_valid = out_count_q != '0;
   assign tracker_arb_result = out_q[out_read_q];
+  assign tracker_arb_tag_valid = out_tag_valid_q[out_read_q];
+  assign tracker_arb_tag = out_tag_q[out_read_q];
 
   // EMPTY
   always_comb begin

@@ -32,6 +32,8 @@ package cal_tracker_pkg;
   typedef struct packed {
     logic [HANDLE_WIDTH-1:0]  handle;
     logic [QUEUE_WIDTH-1:0]   rss_queue;
+    logic                     frag_tag_valid;  // a first fragment, its result is written back
+    cal_frag_tag_t            frag_tag;
     logic [POOL_ID_WIDTH-1:0] link;
   } cal_pool_slot_t;
 

@@ -3,21 +3,25 @@ module cal_tracker_pool
   import cal_pkg::*;
   import cal_tracker_pkg::*;
 (
-    input  logic                     clk,
-    input  logic                     rst_n,
+    input logic clk,
+    input logic rst_n,
     // append at D
-    input  logic                     append_valid,
-    input  logic [ HANDLE_WIDTH-1:0] append_handle,
-    input  logic [  QUEUE_WIDTH-1:0] append_queue,
-    input  logic                     link_valid,       // the new slot follows this tail slot
-    input  logic [POOL_ID_WIDTH-1:0] link_slot,
-    output logic [POOL_ID_WIDTH-1:0] pool_free_slot,   // the slot the next append takes
-    output logic [  POOL_ID_WIDTH:0] pool_free_count,
+    input logic append_valid,
+    input logic [HANDLE_WIDTH-1:0] append_handle,
+    input logic [QUEUE_WIDTH-1:0] append_queue,
+    input logic append_tag_valid,
+    input cal_frag_tag_t append_tag,
+    input logic link_valid,  // the new slot follows this tail slot
+    input logic [POOL_ID_WIDTH-1:0] link_slot,
+    output logic [POOL_ID_WIDTH-1:0] pool_free_slot,  // the slot the next append takes
+    output logic [POOL_ID_WIDTH:0] pool_free_count,
     // release of a chain head
-    input  logic                     release_valid,
-    input  logic [POOL_ID_WIDTH-1:0] release_slot,
-    output logic [ HANDLE_WIDTH-1:0] release_handle,
-    output logic [  QUEUE_WIDTH-1:0] release_queue,
+    input logic release_valid,
+    input logic [POOL_ID_WIDTH-1:0] release_slot,
+    output logic [HANDLE_WIDTH-1:0] release_handle,
+    output logic [QUEUE_WIDTH-1:0] release_queue,
+    output logic release_tag_valid,
+    output cal_frag_tag_t release_tag,
     output logic [POOL_ID_WIDTH-1:0] release_link
 );
 
@@ -45,6 +49,8 @@ module cal_tracker_pool
       if (append_valid && (pool_free_slot == POOL_ID_WIDTH'(slot))) begin
         slot_q[slot].handle <= append_handle;
         slot_q[slot].rss_queue <= append_queue;
+        slot_q[slot].frag_tag_valid <= append_tag_valid;
+        slot_q[slot].frag_tag <= append_tag;
       end
       if (link_valid && (link_slot == POOL_ID_WIDTH'(slot))) begin
         slot_q[slot].link <= pool_free_slot;
@@ -54,6 +60,8 @@ module cal_tracker_pool
 
   assign release_handle = slot_q[release_slot].handle;
   assign release_queue = slot_q[release_slot].rss_queue;
+  assign release_tag_valid = slot_q[release_slot].frag_tag_valid;
+  assign release_tag = slot_q[release_slot].frag_tag;
   assign release_link = slot_q[release_slot].link;
 
   // USED SLOTS

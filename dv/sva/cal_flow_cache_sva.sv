@@ -10,6 +10,7 @@ module cal_flow_cache_sva
     input logic                                    skid_valid_q,
     input logic                                    push_s8,
     input logic                                    decide_pop_d,
+    input logic                                    is_bypass,
     input logic                                    is_exception,
     input logic                                    is_hit,
     input logic                                    is_merge,
@@ -73,8 +74,19 @@ module cal_flow_cache_sva
   else $error("%m: key present in two ways of its set");
 
   cache_one_outcome :
-  assert property (decide_pop_d |-> $onehot({is_exception, is_hit, is_merge, is_miss, is_reown}))
+  assert property (decide_pop_d |-> $onehot(
+      {is_bypass, is_exception, is_hit, is_merge, is_miss, is_reown}
+  ))
   else $error("%m: D outcome not unique");
+
+  cache_bypass_no_lookup :
+  assert property (is_bypass |-> !(cache_tracker_alloc_valid_d || cache_tracker_merge_valid_d
+      || cache_search_act_read_d || result_valid_d))
+  else $error("%m: a bypassed header looked up the cache");
+
+  cache_bypass_waits_for_arbiter :
+  assert property ((decide_pop_d && is_bypass) |-> !arb_cache_full)
+  else $error("%m: bypassed header left D while the arbiter was full");
 
   cache_victim_not_pending :
   assert property ((cache_tracker_alloc_valid_d && is_miss) |->
@@ -143,6 +155,7 @@ bind cal_flow_cache cal_flow_cache_sva u_cal_flow_cache_sva (
     .skid_valid_q                    (skid_valid_q),
     .push_s8                         (push_s8),
     .decide_pop_d                    (decide_pop_d),
+    .is_bypass                       (head_valid_q && is_bypass),
     .is_exception                    (is_exception),
     .is_hit                          (is_hit),
     .is_merge                        (is_merge),

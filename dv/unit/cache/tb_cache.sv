@@ -101,6 +101,17 @@ module tb_cache;
   // No post-update header reaches D here, so no entry is ever taken over.
   assign tracker_cache_fill_taken_over = 1'b0;
 
+  // Fragment table side, idle in this testbench
+  logic                                 cache_frag_pop_d;
+  logic                                 cache_tracker_tag_valid_d;
+  cal_frag_tag_t                        cache_tracker_tag_d;
+  logic                                 cache_arb_tag_valid_s10;
+  cal_frag_tag_t                        cache_arb_tag_s10;
+  logic                                 arb_frag_release_ready;
+  logic                                 arb_frag_wb_valid;
+  cal_frag_tag_t                        arb_frag_wb_tag;
+  cal_frag_result_t                     arb_frag_wb_result;
+
   cal_flow_cache u_cache (
       .clk                             (clk),
       .rst_n                           (rst_n),
@@ -120,6 +131,11 @@ module tb_cache;
       .update_cache_scrub_start        (update_cache_scrub_start),
       .cache_update_scrub_done         (cache_update_scrub_done),
       .hash_cache_flush                (hash_cache_flush),
+      .cache_frag_pop_d                (cache_frag_pop_d),
+      .frag_cache_bypass_d             (1'b0),
+      .frag_cache_tag_valid_d          (1'b0),
+      .frag_cache_tag_d                ('0),
+      .frag_cache_hold_req             (1'b0),
       .cache_tracker_alloc_valid_d     (cache_tracker_alloc_valid_d),
       .cache_tracker_alloc_entry_d     (cache_tracker_alloc_entry_d),
       .cache_tracker_alloc_set_d       (cache_tracker_alloc_set_d),
@@ -132,6 +148,8 @@ module tb_cache;
       .cache_tracker_merge_entry_d     (cache_tracker_merge_entry_d),
       .cache_tracker_handle_d          (cache_tracker_handle_d),
       .cache_tracker_queue_d           (cache_tracker_queue_d),
+      .cache_tracker_tag_valid_d       (cache_tracker_tag_valid_d),
+      .cache_tracker_tag_d             (cache_tracker_tag_d),
       .tracker_cache_entry_avail       (tracker_cache_entry_avail),
       .tracker_cache_free_entry        (tracker_cache_free_entry),
       .tracker_cache_pool_free         (tracker_cache_pool_free),
@@ -157,6 +175,8 @@ module tb_cache;
       .cache_arb_valid_s10             (cache_arb_valid_s10),
       .cache_arb_result_s10            (cache_arb_result_s10),
       .cache_arb_use_act_ram_s10       (cache_arb_use_act_ram_s10),
+      .cache_arb_tag_valid_s10         (cache_arb_tag_valid_s10),
+      .cache_arb_tag_s10               (cache_arb_tag_s10),
       .arb_cache_full                  (arb_cache_full),
       .cache_valid_stages              (cache_valid_stages),
       .cache_epoch_stages              (cache_epoch_stages),
@@ -175,12 +195,25 @@ module tb_cache;
       .cache_arb_valid_s10      (cache_arb_valid_s10),
       .cache_arb_result_s10     (cache_arb_result_s10),
       .cache_arb_use_act_ram_s10(cache_arb_use_act_ram_s10),
+      .cache_arb_tag_valid_s10  (cache_arb_tag_valid_s10),
+      .cache_arb_tag_s10        (cache_arb_tag_s10),
+      .frag_arb_valid_s10       (1'b0),
+      .frag_arb_result_s10      ('0),
       .search_arb_act_data      (search_arb_act_data),
       .arb_cache_full           (arb_cache_full),
       .tracker_arb_valid        (tracker_arb_valid),
       .tracker_arb_result       (tracker_arb_result),
+      .tracker_arb_tag_valid    (1'b0),
+      .tracker_arb_tag          ('0),
       .arb_tracker_ready        (arb_tracker_ready),
       .arb_tracker_pipe_done    (arb_tracker_pipe_done),
+      .frag_arb_release_valid   (1'b0),
+      .frag_arb_release_result  ('0),
+      .arb_frag_release_ready   (arb_frag_release_ready),
+      .arb_frag_wb_valid        (arb_frag_wb_valid),
+      .arb_frag_wb_tag          (arb_frag_wb_tag),
+      .arb_frag_wb_result       (arb_frag_wb_result),
+      .frag_arb_wb_ready        (1'b1),
       .res_valid                (res_valid),
       .res_ready                (res_ready),
       .res_result               (res_result),

@@ -106,6 +106,23 @@ module tb_tracker;
   logic                                 cache_pred_valid_unused;
   logic          [   MISS_ID_WIDTH-1:0] cache_pred_unused;
 
+  // Fragment table side. With +frag_tags some headers carry a write-back tag, and the
+  // write-back ready is random.
+  logic                                 frag_cache_tag_valid_d;
+  cal_frag_tag_t                        frag_cache_tag_d;
+  logic                                 frag_arb_wb_ready;
+  logic                                 cache_frag_pop_d;
+  logic                                 cache_tracker_tag_valid_d;
+  cal_frag_tag_t                        cache_tracker_tag_d;
+  logic                                 cache_arb_tag_valid_s10;
+  cal_frag_tag_t                        cache_arb_tag_s10;
+  logic                                 tracker_arb_tag_valid;
+  cal_frag_tag_t                        tracker_arb_tag;
+  logic                                 arb_frag_release_ready;
+  logic                                 arb_frag_wb_valid;
+  cal_frag_tag_t                        arb_frag_wb_tag;
+  cal_frag_result_t                     arb_frag_wb_result;
+
   cal_flow_cache u_cache (
       .clk                             (clk),
       .rst_n                           (rst_n),
@@ -125,6 +142,11 @@ module tb_tracker;
       .update_cache_scrub_start        (update_cache_scrub_start),
       .cache_update_scrub_done         (cache_update_scrub_done),
       .hash_cache_flush                (1'b0),
+      .cache_frag_pop_d                (cache_frag_pop_d),
+      .frag_cache_bypass_d             (1'b0),
+      .frag_cache_tag_valid_d          (frag_cache_tag_valid_d),
+      .frag_cache_tag_d                (frag_cache_tag_d),
+      .frag_cache_hold_req             (1'b0),
       .cache_tracker_alloc_valid_d     (cache_tracker_alloc_valid_d),
       .cache_tracker_alloc_entry_d     (cache_tracker_alloc_entry_d),
       .cache_tracker_alloc_set_d       (cache_tracker_alloc_set_d),
@@ -137,6 +159,8 @@ module tb_tracker;
       .cache_tracker_merge_entry_d     (cache_tracker_merge_entry_d),
       .cache_tracker_handle_d          (cache_tracker_handle_d),
       .cache_tracker_queue_d           (cache_tracker_queue_d),
+      .cache_tracker_tag_valid_d       (cache_tracker_tag_valid_d),
+      .cache_tracker_tag_d             (cache_tracker_tag_d),
       .tracker_cache_entry_avail       (tracker_cache_entry_avail),
       .tracker_cache_free_entry        (tracker_cache_free_entry),
       .tracker_cache_pool_free         (tracker_cache_pool_free),
@@ -162,6 +186,8 @@ module tb_tracker;
       .cache_arb_valid_s10             (cache_arb_valid_s10),
       .cache_arb_result_s10            (cache_arb_result_s10),
       .cache_arb_use_act_ram_s10       (cache_arb_use_act_ram_s10),
+      .cache_arb_tag_valid_s10         (cache_arb_tag_valid_s10),
+      .cache_arb_tag_s10               (cache_arb_tag_s10),
       .arb_cache_full                  (arb_cache_full),
       .cache_valid_stages              (cache_valid_stages),
       .cache_epoch_stages              (cache_epoch_stages),
@@ -190,6 +216,8 @@ module tb_tracker;
       .cache_tracker_merge_entry_d     (cache_tracker_merge_entry_d),
       .cache_tracker_handle_d          (cache_tracker_handle_d),
       .cache_tracker_queue_d           (cache_tracker_queue_d),
+      .cache_tracker_tag_valid_d       (cache_tracker_tag_valid_d),
+      .cache_tracker_tag_d             (cache_tracker_tag_d),
       .tracker_cache_entry_avail       (tracker_cache_entry_avail),
       .tracker_cache_free_entry        (tracker_cache_free_entry),
       .tracker_cache_pool_free         (tracker_cache_pool_free),
@@ -211,6 +239,8 @@ module tb_tracker;
       .search_tracker_resp_action      (search_tracker_resp_action),
       .tracker_arb_valid               (tracker_arb_valid),
       .tracker_arb_result              (tracker_arb_result),
+      .tracker_arb_tag_valid           (tracker_arb_tag_valid),
+      .tracker_arb_tag                 (tracker_arb_tag),
       .arb_tracker_ready               (arb_tracker_ready),
       .arb_tracker_pipe_done           (arb_tracker_pipe_done),
       .tracker_empty                   (tracker_empty),
@@ -223,12 +253,25 @@ module tb_tracker;
       .cache_arb_valid_s10      (cache_arb_valid_s10),
       .cache_arb_result_s10     (cache_arb_result_s10),
       .cache_arb_use_act_ram_s10(cache_arb_use_act_ram_s10),
+      .cache_arb_tag_valid_s10  (cache_arb_tag_valid_s10),
+      .cache_arb_tag_s10        (cache_arb_tag_s10),
+      .frag_arb_valid_s10       (1'b0),
+      .frag_arb_result_s10      ('0),
       .search_arb_act_data      (search_arb_act_data),
       .arb_cache_full           (arb_cache_full),
       .tracker_arb_valid        (tracker_arb_valid),
       .tracker_arb_result       (tracker_arb_result),
+      .tracker_arb_tag_valid    (tracker_arb_tag_valid),
+      .tracker_arb_tag          (tracker_arb_tag),
       .arb_tracker_ready        (arb_tracker_ready),
       .arb_tracker_pipe_done    (arb_tracker_pipe_done),
+      .frag_arb_release_valid   (1'b0),
+      .frag_arb_release_result  ('0),
+      .arb_frag_release_ready   (arb_frag_release_ready),
+      .arb_frag_wb_valid        (arb_frag_wb_valid),
+      .arb_frag_wb_tag          (arb_frag_wb_tag),
+      .arb_frag_wb_result       (arb_frag_wb_result),
+      .frag_arb_wb_ready        (frag_arb_wb_ready),
       .res_valid                (res_valid),
       .res_ready                (res_ready),
       .res_result               (res_result),
@@ -379,6 +422,7 @@ module tb_tracker;
   bit          handle_busy         [1<<HANDLE_WIDTH];
   int unsigned handle_flow         [1<<HANDLE_WIDTH];
   cal_exc_e    handle_exception    [1<<HANDLE_WIDTH];
+  bit          handle_tagged       [1<<HANDLE_WIDTH];
   int unsigned flow_pending        [       MaxFlows] [$];
   int unsigned next_handle;
   int unsigned in_flight;
@@ -467,6 +511,8 @@ module tb_tracker;
       search_tracker_resp_valid <= 1'b0;
       search_cache_act_starve   <= 1'b0;
       res_ready                 <= 1'b0;
+      res_blocked = 1'b0;
+      wb_seen = 1'b0;
       last_progress = cycle;
     end else begin
       // Counter events
@@ -559,6 +605,31 @@ module tb_tracker;
             candidates[$urandom() % candidates.size()] : 0);
       end
 
+      // Write-backs
+      // A tagged header's result must enter the port together with its write-back, which
+      // carries the header's tag and the result it leaves with.
+      if (res_valid && !res_blocked) begin
+        automatic logic [HANDLE_WIDTH-1:0] handle = res_result.handle;
+        check(wb_seen == handle_tagged[handle], $sformatf(
+              "handle %0d loaded with write-back %0b, tagged %0b", handle, wb_seen,
+              handle_tagged[handle]));
+        if (wb_seen) begin
+          check(wb_tag_seen == tag_of_handle(handle), $sformatf(
+                "handle %0d write-back tag differs", handle));
+          check((wb_result_seen.action == res_result.action)
+                && (wb_result_seen.queue == res_result.queue)
+                && (wb_result_seen.exception == res_result.exception), $sformatf(
+                "handle %0d write-back result differs from its result", handle));
+          writebacks++;
+        end
+      end
+      check(!arb_frag_wb_valid || frag_arb_wb_ready, "write-back without ready");
+      res_blocked    = res_valid && !res_ready;
+      wb_seen        = arb_frag_wb_valid;
+      wb_tag_seen    = arb_frag_wb_tag;
+      wb_result_seen = arb_frag_wb_result;
+      frag_arb_wb_ready <= (tag_percent == 0) || (($urandom() % 100) < wb_ready_percent);
+
       // Results
       if (res_valid && res_ready) begin
         automatic logic [HANDLE_WIDTH-1:0] handle = res_result.handle;
@@ -646,6 +717,8 @@ module tb_tracker;
           handle_busy[handle]      = 1'b1;
           handle_flow[handle]      = stimulus.flow;
           handle_exception[handle] = stimulus.exception;
+          handle_tagged[handle]    = (stimulus.exception == EXC_NONE)
+              && (($urandom() % 100) < tag_percent);
           in_flight++;
           if (stimulus.exception == EXC_NONE) begin
             flow_pending[stimulus.flow].push_back(handle);
@@ -677,6 +750,22 @@ module tb_tracker;
       end
     end
   end
+
+  // WRITE-BACK TAGS
+  int unsigned      tag_percent;
+  int unsigned      wb_ready_percent;
+  int unsigned      writebacks;
+  bit               res_blocked;
+  bit               wb_seen;
+  cal_frag_tag_t    wb_tag_seen;
+  cal_frag_result_t wb_result_seen;
+
+  function automatic cal_frag_tag_t tag_of_handle(input logic [HANDLE_WIDTH-1:0] handle);
+    return cal_frag_tag_t'({handle ^ 12'hA5C, 1'b1});
+  endfunction
+
+  assign frag_cache_tag_valid_d = handle_tagged[cache_tracker_handle_d];
+  assign frag_cache_tag_d = tag_of_handle(cache_tracker_handle_d);
 
   // PHASES
   task automatic send(input int unsigned flow, input cal_exc_e exception = EXC_NONE);
@@ -968,6 +1057,17 @@ module tb_tracker;
     if ($value$plusargs("seed=%d", seed)) begin
       void'($urandom(seed));
     end
+    if (!$value$plusargs("frag_tags=%d", tag_percent)) begin
+      tag_percent = 0;
+    end
+    wb_ready_percent            = 60;
+    writebacks                  = 0;
+    res_blocked                 = 1'b0;
+    wb_seen                     = 1'b0;
+    frag_arb_wb_ready           = 1'b1;
+    for (int handle = 0; handle < (1 << HANDLE_WIDTH); handle++) begin
+      handle_tagged[handle] = 1'b0;
+    end
     rst_n                       = 1'b0;
     cycle                       = 0;
     checks                      = 0;
@@ -1018,8 +1118,9 @@ module tb_tracker;
 
     check(in_flight == 0, "results missing at the end");
     check(released_results > 0, "no result was released by the tracker");
-    $display("MEASURE tracker_%s_results %0d released %0d max_open_searches %0d", test_name,
-             results_seen, released_results, max_searches);
+    check((tag_percent == 0) || (writebacks > 0), "no write-back was seen");
+    $display("MEASURE tracker_%s_results %0d released %0d max_open_searches %0d writebacks %0d",
+             test_name, results_seen, released_results, max_searches, writebacks);
     $display("RESULT PASS checks=%0d", checks);
     $finish;
   end
