@@ -16,6 +16,8 @@ Testbench
      - reference model class ``cal_model``, bit-serial Toeplitz hash, register model
    * - ``dv/model/cal_model_parse.svh``
      - parser part of the model (header walk, key, RSS input, exceptions)
+   * - ``dv/model/cal_model_frag.svh``
+     - fragment part of the model (series, ranges, parking, timeouts) and the check of results that depend on a series
    * - ``dv/bfm/cal_hdr_driver.sv``
      - header driver, a queue of headers each with an idle gap before it
    * - ``dv/bfm/cal_res_sink.sv``
@@ -25,7 +27,7 @@ Testbench
    * - ``dv/sva/cal_fce_sva.sv``
      - port assertions and cover properties, bound to ``cal_fce``
    * - ``dv/tb/cal_frame_pkg.sv``
-     - frame builders: Ethernet with VLAN tags, IPv4 with options, IPv6 with extension and Fragment headers, TCP, UDP, VxLAN, NVGRE
+     - frame builders: Ethernet with VLAN tags, IPv4 with options, IPv6 with extension and Fragment headers, TCP, UDP, VxLAN, NVGRE, and one fragment of a datagram with its exact payload
    * - ``dv/tb/traffic/cal_traffic_pkg.sv``
      - traffic model
    * - ``dv/tb/tb_fce.sv``, ``dv/tb/tests/``
@@ -42,7 +44,21 @@ The model computes everything about a header when it is accepted:
 * the best rule by a linear search of the rule list (larger priority wins, equal priority goes to the lower index), or ``DEFAULT_ACTION``;
 * the RSS hash over the selected fields with the active copy's key, and the queue from that copy's table;
 * the cache lookup with the same set hash, tree pseudo-LRU and victim rule as the engine, which gives HIT, MISS, EVICT and, once drained, FILL and SEARCH;
-* ``EXCEPTION_ACTION`` and queue 0 for a parser exception.
+* ``EXCEPTION_ACTION`` and queue 0 for a parser exception;
+* the fragment table decision for a marked fragment: a fragment table code, a first fragment that goes through the cache and writes its result back, or a fragment that takes its series' result later. The fragment set is the bit-serial Toeplitz hash of the 38-byte series key.
+
+Fragment outcomes
+~~~~~~~~~~~~~~~~~
+
+The specification leaves some fragment outcomes to timing. For those the model keeps the set of allowed outcomes and checks each result against it. It never takes an outcome from the design. The model knows the cycle of every acceptance and every result transfer, and uses these rules:
+
+* A series may expire from (``FRAG_TIMEOUT`` - 1) ticks after the acceptance of the fragment that allocated it, and has certainly expired (``FRAG_TIMEOUT`` + 2) ticks after it. Both edges are widened by 64 cycles to cover the distance from acceptance to D.
+* A complete series may be freed from the D stage of its first fragment on. It is taken as freed for certain 64 cycles after the results of its first fragment and of every fragment that waited on it have been transferred, because the write-back happens when the first fragment's result enters the result port register.
+* A fragment that waits on its series leaves with the series result when the first fragment was accepted while the series was present. It may leave with ``FRAG_TIMEOUT`` when its result is transferred after the earliest expiry, unless the first fragment's result left the engine more than the release bound (1,024 cycles, below) before that expiry.
+* ``FRAG_PARK_FULL`` is predicted when 64 fragments are parked for certain, that is, their series has no first fragment yet. ``FRAG_SET_FULL`` is predicted when four series of the set are present for certain.
+* A fragment that overlaps a complete series which may already have been freed is allowed ``FRAG_OVERLAP`` or a new series, in which it waits and later times out.
+
+A lookup inside a timeout window, a set that may or may not be full and a park pool that may or may not be full are reported as errors, because the tests are built to avoid them. The tests pick fragment IDs so that a set never holds more than two series they did not intend, keep fewer than 56 fragments waiting, and keep every arrival of a series well inside its lifetime or well after it.
 
 A successful insert or delete is applied at its update point. The model then drops the cache entries that the scrub invalidates (an insert's matching keys, a deleted index), so counts stay exact when the engine is drained around each command. Command outcomes are predicted in the specification's order, except ``TABLE_FULL``, which is always treated as a failure, and ``BUSY``, which is accepted only while the init sweep or an update may still be running.
 
@@ -52,8 +68,9 @@ Scoreboard
 ~~~~~~~~~~
 
 * Exactly one result per handle. Handles come from a free pool and return to it only after their result. A result for a handle that is not open is an error, and so is a test that ends with an open handle.
-* Per-flow order. Every header without an exception is queued under its key, and its result must be the oldest open one of that key.
-* Every field of every result equals the model's.
+* Per-flow order. Every header without an exception is queued under its key, and its result must be the oldest open one of that key. Non-first fragments that take their series' result are outside this rule.
+* Series order. A fragment that leaves with its series' result must be the oldest open fragment of that series.
+* Every field of every result equals the model's, or for a fragment that waits on its series lies in the allowed set above. ``FRAG_TIMEOUT`` must equal the number of results that left with that code.
 * Register reads equal the model wherever the value is predictable (status bits and counters are checked by the tests).
 * Every access completes in its first access cycle, except ``RULE_CMD`` writes (at most 32 wait cycles) and the first cycles after reset.
 * A watchdog ends a test with ``$fatal`` after 20,000 cycles without progress while headers are open.
@@ -147,6 +164,30 @@ Every test runs ``tb_fce`` with a fixed seed from ``dv/tests.list``, from random
    * - ``coh_*`` (eleven tests)
      - The directed cases of ``doc/coherence.rst`` and the update corner cases of the requirements: an insert burst across the update point, a delete takeover and its order, a takeover in the cycle of the old fill (swept), fills behind buffered installs, a full miss tracker with a header waiting at D, commit held by a pre-update fill (R1), a delete while pre-update headers are stalled and a second command at once (R2), back-to-back misses to one set, one flow around its fill, a stale pre-update fill, and a deleted index reused while its scrub runs. Internal timings are reached by sweeping delays, and reaching a case is shown through counters and status where the ports allow.
      - ``update_cycles_max`` where an update runs
+   * - ``frag_series_seed1``, ``2``
+     - 24 batches of seven IPv4 and IPv6 datagrams of 3 to 6 pieces, each in shuffled order and interleaved with the others, ``res_ready`` high 80% of cycles. A datagram is sent whole, with a duplicate piece, with a piece that overlaps one already sent, with a piece lost, or without its first fragment, which then comes in the next batch after the series expired (16-cycle ticks, lifetime 200 ticks). Non-first fragments get the first fragment's result, duplicates and overlaps get ``FRAG_OVERLAP``, waiting fragments of a series without a first fragment get ``FRAG_TIMEOUT``, every handle one result, counters exact.
+     - ``frag_kinds``, ``frag_timeouts``
+   * - ``frag_miss_timeout``
+     - The result port is held while two pieces of three datagrams park and their first fragments miss. After the lifetime a new piece of two of them finds the series expired and starts a new one, and the third is left to the sweep. The parked pieces may leave with the series result or ``FRAG_TIMEOUT``. A repeated first fragment then gives the new series its result, which shows that the stale write-back was dropped.
+     - ``frag_timeouts``
+   * - ``frag_dense``
+     - 400 datagrams of 3 to 6 pieces, four interleaved back to back, each from its last piece down to its first fragment, with the result port always ready (R7). No exception beyond the model's, and every parked fragment's result within 1,024 cycles of the later of its acceptance and its first fragment's result.
+     - ``frag_release_max``, ``frag_park_to_result_max``
+   * - ``frag_zipf``
+     - The Zipf traffic of ``zipf_order`` with about 6% of the headers sent instead as datagrams of 2 to 4 shuffled pieces spread over the following headers, ``res_ready`` high 85% of cycles. Per-flow order including first fragments, series order, results, and HIT, MISS, FILL, EVICT, SEARCH, EXCEPTION and FRAG_TIMEOUT equal to the model.
+     - ``frag_series``
+   * - ``frag_tunnel``
+     - Inner IPv4 and IPv6 datagrams in unfragmented VxLAN and NVGRE packets, each also sent with the VNI or VSID changed, on two ``PROFILE_INNER`` ports, an outer port and an L3 port with inner RSS. On the inner ports the two copies are separate series. On the others the fragments are not marked and are classified on their own keys.
+     - ``frag_inner_datagrams``
+   * - ``frag_order``
+     - Twenty shuffled pieces park, then the first fragment and at once the last piece, which must leave behind them. Then the same with the result port held across completion, followed by a duplicate of a parked piece, which may get ``FRAG_OVERLAP`` or a new series that times out.
+     - ``frag_late_duplicate``
+   * - ``frag_exception``
+     - A first fragment with ``TRUNCATED`` (IPv4 ports cut) and one with ``L4_BEYOND`` (IPv6 behind two tags and an extension header) pass their code and ``EXCEPTION_ACTION`` to the pieces parked before it and sent after it. A first fragment with ``MAC_ERROR``, and a later piece with ``MAC_ERROR``, leave the series unchanged.
+     -
+   * - ``frag_limits``
+     - Six series in one set, of which the fifth and sixth (a first fragment) get ``FRAG_SET_FULL``. Eight disjoint ranges, a ninth refused with ``FRAG_RANGE_FULL``, an adjacent and a bridging piece that merge, the ninth then taken, and a distant last piece refused. 64 parked pieces, then a piece of a new series and one of a known series refused with ``FRAG_PARK_FULL``. All 68 fragments left parked without a first fragment time out.
+     - ``frag_timeouts``
 
 Cover points
 ------------
@@ -161,7 +202,12 @@ The following events are required by the plan. Those marked SVA are cover proper
 * a refused RSS shadow write after a commit (``profiles``);
 * a refused command with BUSY during the init sweep or an update (``reset``, ``rule_update_hitless``);
 * a full rule store with churn (``capacity``);
-* reset during traffic, during a held result port and during an update (``reset``).
+* reset during traffic, during a held result port and during an update (``reset``);
+* every fragment table code 6 to 10 (``frag_series``, ``frag_limits``);
+* parked fragments released after their first fragment, and a later piece behind them (``frag_dense``, ``frag_order``);
+* a first fragment's parser exception written back (``frag_exception``);
+* a series timeout with its first fragment outstanding (``frag_miss_timeout``);
+* inner fragments in VxLAN and NVGRE with the scope compared (``frag_tunnel``).
 
 Status
 ------

@@ -140,6 +140,12 @@ task automatic frag_wait_room(input int limit);
   while (model.frag.open_waits() + u_hdr.pending() > limit) @(posedge clk);
 endtask
 
+// Waits until every queued header has been accepted and returns that cycle.
+task automatic frag_accepted(output longint accepted);
+  while (u_hdr.pending() != 0) @(posedge clk);
+  accepted = cycle;
+endtask
+
 task automatic frag_report();
   measure("frag_park_to_result_max", $sformatf("%0d", model.frag.park_max));
   measure("frag_release_max", $sformatf("%0d", model.frag.release_max));
@@ -275,9 +281,9 @@ task automatic test_frag_series();
       end
     end
 
-    start = cycle;
     sent += frag_batch_bytes.size();
     frag_batch_send(3);
+    frag_accepted(start);
     frag_unclaim_all();
     drain();
 
@@ -308,7 +314,6 @@ task automatic test_frag_miss_timeout();
 
   // Three series with the result port held: two pieces parked, then the first fragment, a miss
   u_res.set_hold(1'b1);
-  start = cycle;
   for (int index = 0; index < 3; index++) begin
     frag_datagram_t datagram;
     datagram = frag_split(flows[index], 1'b0, 0, 4);
@@ -317,6 +322,7 @@ task automatic test_frag_miss_timeout();
     frag_send(datagram, 0, 0);
     datagrams.push_back(datagram);
   end
+  frag_accepted(start);
   while (cycle < start + frag_lifetime() + 200) @(posedge clk);
 
   // The last piece of the first two finds its series expired and starts a new one.
@@ -531,10 +537,10 @@ task automatic test_frag_order();
     pieces = datagram.offsets.size();
     for (int piece = 1; piece < pieces - 1; piece++) order.push_back(piece);
     frag_shuffle(order);
-    start = cycle;
     foreach (order[position]) frag_send(datagram, order[position], 0);
     frag_send(datagram, 0, 0);
     frag_send(datagram, pieces - 1, 0);
+    frag_accepted(start);
     frag_unclaim_all();
     drain();
     while (cycle < start + frag_lifetime()) @(posedge clk);
@@ -548,13 +554,13 @@ task automatic test_frag_order();
     u_res.set_hold(1'b1);
     datagram = frag_split(flows[6+round%2], 1'b0, 0, 12);
     pieces = datagram.offsets.size();
-    start = cycle;
     for (int piece = pieces - 2; piece >= 1; piece--) frag_send(datagram, piece, 0);
     frag_send(datagram, 0, 0);
     frag_send(datagram, pieces - 1, 0);
     frag_send(datagram, 3, 4 * round);
     wait_cycles(300);
     u_res.set_hold(1'b0);
+    frag_accepted(start);
     frag_unclaim_all();
     drain();
     while (cycle < start + frag_lifetime()) @(posedge clk);
@@ -605,7 +611,6 @@ task automatic test_frag_exception();
           "model gives exception %0d, fragment %0d for variant %0d",
           parse.exception, parse.frag.is_fragment, variant));
 
-    start = cycle;
     frag_send(datagram, 2, 0);
     if (variant == 3) send(frag_bytes(datagram, 1), 0, 0, -1, 1'b1);
     send(first, 0, 2, first_len, variant == 2);
@@ -618,6 +623,7 @@ task automatic test_frag_exception();
       wait_cycles(40);
       frag_send(datagram, 0, 0);
     end
+    frag_accepted(start);
     frag_unclaim_all();
     drain();
     while (cycle < start + frag_lifetime()) @(posedge clk);
@@ -638,7 +644,6 @@ task automatic test_frag_limits();
   clear_counters();
 
   // Six series in one set: four parked pieces hold the ways, the next two get FRAG_SET_FULL
-  start = cycle;
   crowd.push_back(frag_split(flows[0], 1'b0, 0, 3));
   set = crowd[0].set;
   while (crowd.size() < 6) begin
@@ -681,12 +686,12 @@ task automatic test_frag_limits();
   frag_send(ranges, 8, 1);
   frag_send(ranges, 11, 1);
   frag_send(ranges, 12, 1);
+  frag_accepted(start);
   frag_unclaim_all();
   drain();
   while (cycle < start + frag_lifetime()) @(posedge clk);
 
   // Sixty-four parked pieces fill the pool, then a new series and a known one are refused
-  start = cycle;
   for (int index = 0; index < 17; index++) crowd.push_back(frag_split(flows[2+index%6], 1'b0, 0, 6));
   for (int index = 0; index < 16; index++) begin
     for (int piece = 1; piece <= 4; piece++) frag_send(crowd[6+index], piece, 0);
