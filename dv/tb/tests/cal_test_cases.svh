@@ -70,7 +70,8 @@ task automatic test_cases();
     end
   end
 
-  // Every frame on every port; fragments wait for the fragment table and are left out
+  // Every frame on every port. Fragments are left out, because a repeat overlaps its own series
+  // and a lone non-first fragment waits for its series to time out.
   u_res.set_ready_percent(75);
   sent = 0;
   for (int round = 0; round < NUM_PORTS; round++) begin

@@ -82,6 +82,7 @@ endfunction
 // Draws fragment IDs until the series lands in a set with room; returns the set.
 function automatic int frag_place(inout cal_frame_t frame, input bit inner, input int port,
                                   input int room);
+  cal_frag_info_t info;
   int sure;
   int maybe;
   int set;
@@ -92,7 +93,9 @@ function automatic int frag_place(inout cal_frame_t frame, input bit inner, inpu
     frag_next_id++;
     if (inner) frame.inner = level;
     else frame.outer = level;
-    set = model.frag_set(frag_info(frame, inner, port).series);
+    info = frag_info(frame, inner, port);
+    if (!info.is_fragment) return -1;
+    set = model.frag_set(info.series);
     model.frag.set_load(set, cycle, sure, maybe);
     sure += frag_claimed(set);
     if (sure + maybe <= room) return set;
@@ -312,8 +315,10 @@ task automatic test_frag_miss_timeout();
   frag_rules(flows, 64);
   clear_counters();
 
-  // Three series with the result port held: two pieces parked, then the first fragment, a miss
+  // Three series with the result port held: two pieces parked, then the first fragment, a miss.
+  // A MAC error frame goes first and fills the port register, so the misses stay in the tracker.
   u_res.set_hold(1'b1);
+  send(build(flows[31]), 0, 0, -1, 1'b1);
   for (int index = 0; index < 3; index++) begin
     frag_datagram_t datagram;
     datagram = frag_split(flows[index], 1'b0, 0, 4);
