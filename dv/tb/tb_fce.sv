@@ -166,11 +166,13 @@ module tb_fce;
     if (handle_open[hdr_handle]) fail($sformatf("handle %0d accepted while open", hdr_handle));
     else checks++;
     expected = model.accept(header);
+    if (expected.frag_error != "") fail(expected.frag_error);
     handle_open[hdr_handle] = 1'b1;
     handle_expect[hdr_handle] = expected;
     handle_cycle[hdr_handle] = cycle;
     handle_sequence[hdr_handle] = sequence_number;
-    if (expected.exception == EXC_NONE) flow_order[expected.flow].push_back(sequence_number);
+    if (expected.exception == EXC_NONE && !expected.frag_wait)
+      flow_order[expected.flow].push_back(sequence_number);
     sequence_number++;
     last_progress_cycle = cycle;
   endfunction
@@ -178,14 +180,18 @@ module tb_fce;
   function automatic void on_result();
     cal_model_expect_t expected;
     longint latency;
+    string frag_message;
     if (!handle_open[res_handle]) begin
       fail($sformatf("result for handle %0d that is not open", res_handle));
       return;
     end
     expected = handle_expect[res_handle];
     latency  = res_first_cycle - handle_cycle[res_handle];
+    frag_message = model.frag_result(res_handle, res_exception, res_action, res_rss_queue);
     // Messages are formatted only on a mismatch, to keep the monitor fast.
-    if (res_exception == expected.exception && res_action == expected.action &&
+    if (expected.frag_wait) begin
+      check(frag_message == "", frag_message);
+    end else if (res_exception == expected.exception && res_action == expected.action &&
         res_rss_queue == expected.queue) begin
       checks++;
     end else begin
@@ -204,7 +210,7 @@ module tb_fce;
            expected.parse.key
            ));
     end
-    if (expected.exception == EXC_NONE) begin
+    if (expected.exception == EXC_NONE && !expected.frag_wait) begin
       if (flow_order[expected.flow].size() == 0 || flow_order[expected.flow][0] != handle_sequence[res_handle]) begin
         fail($sformatf("handle %0d left out of flow order (key %h)", res_handle, expected.parse.key
              ));
@@ -275,6 +281,7 @@ module tb_fce;
   // Sampled at the clock edge, before the design's registers update.
   always @(posedge clk) begin
     cycle++;
+    model.now = cycle;
     if (rst_n) begin
       if (hdr_valid && !hdr_ready) stall_cycles++;
       if (res_valid && !res_waiting_q) res_first_cycle = cycle;
@@ -568,7 +575,7 @@ module tb_fce;
     read_counters(counts);
     foreach (counts[index]) begin
       if (index == COUNT_HEADER || index == COUNT_RESULT || index == COUNT_EXCEPTION ||
-          index == COUNT_STALL || (cache_exact && (index == COUNT_HIT || index == COUNT_MISS ||
+          index == COUNT_STALL || index == COUNT_FRAG_TIMEOUT || (cache_exact && (index == COUNT_HIT || index == COUNT_MISS ||
           index == COUNT_FILL || index == COUNT_EVICT || index == COUNT_SEARCH))) begin
         check(counts[index] == model.counts[index], $sformatf(
               "%s: %s %0d, model %0d",
@@ -580,8 +587,6 @@ module tb_fce;
       end
     end
     check(model.count_known[COUNT_STALL], $sformatf("%s: STALL not cleared since reset", phase));
-    check(counts[COUNT_FRAG_TIMEOUT] == 0, $sformatf(
-          "%s: FRAG_TIMEOUT %0d", phase, counts[COUNT_FRAG_TIMEOUT]));
     if (cache_exact) begin
       check(counts[COUNT_MERGE] <= counts[COUNT_HIT], $sformatf(
             "%s: MERGE %0d above HIT %0d", phase, counts[COUNT_MERGE], counts[COUNT_HIT]));
@@ -607,6 +612,7 @@ module tb_fce;
   `include "tests/cal_test_cases.svh"
   `include "tests/cal_test_coherence.svh"
   `include "tests/cal_test_counters.svh"
+  `include "tests/cal_test_frag.svh"
 
   initial begin
     int seed;
@@ -659,6 +665,14 @@ module tb_fce;
       "counters_carry": test_counters_carry();
       "counters_write_event": test_counters_write_event();
       "counters_clear_event": test_counters_clear_event();
+      "frag_series": test_frag_series();
+      "frag_miss_timeout": test_frag_miss_timeout();
+      "frag_dense": test_frag_dense();
+      "frag_zipf": test_frag_zipf();
+      "frag_tunnel": test_frag_tunnel();
+      "frag_order": test_frag_order();
+      "frag_exception": test_frag_exception();
+      "frag_limits": test_frag_limits();
       default: $fatal(1, "unknown test %s", test_name);
     endcase
     finish_test();
