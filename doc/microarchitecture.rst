@@ -95,7 +95,60 @@ A command is prepared while ``pready`` is low: index use, duplicate, free slot a
 Fragment table
 --------------
 
-``cal_frag_table`` is built and tested as a unit but is not yet connected in ``cal_fce``. It holds 64 sets of 4 ways with key and state RAMs banked by set parity, a separate 256-entry result RAM, and valid, generation, result-known and complete bits in flops. Per-bank write queues of depth 3 are overlaid on the lookup, and a registered hold request gives a queued write its slot within 8 cycles. Parked fragments sit in a 64-slot pool with one linked list per series and leave one per cycle through a 2-entry output queue. A sweep reads one set every 16 cycles for timeouts. The unit uses about 10,750 flops, most of them in the write queues, well over the 3,000 of the estimate below.
+``cal_frag_table`` is built and tested as a unit but is not yet connected in ``cal_fce``. Series state lives in RAM, and the flops hold only what the pipeline and the park pool need.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 25 25 50
+
+   * - Store
+     - Shape
+     - Contents
+   * - Key RAM
+     - 4 register files of 64 x 350
+     - one per way, row = set: series key and scope, creation tick, generation
+   * - State RAM
+     - register file of 256 x 294
+     - row = entry: 8 byte ranges, count, total length
+   * - Result RAM
+     - single-port RAM of 256 x 32
+     - row = entry: generation and series result
+   * - Entry flops
+     - 256 x 3
+     - valid, result known, complete
+
+We use register files for the key and state words because their write port takes the writes decided at D in the same cycle, so no write waits behind a lookup and no write queue is needed. A lookup reads the four keys of its set from S7, and S8 compares them. The state RAM is read one cycle before a header enters the D head, for the way that S8 or the skid matched, so the state of the head is held in one register only.
+
+A few hazards are closed without queues:
+
+- An allocation at D writes the key of its way in the cycle of the read of a younger header. That way reads back undefined, so the allocation is registered with the result of its name compare and applied to the fresh view at S8. Later allocations patch the S8, capture and skid views as before.
+- A state written at D for the entry that is read for the next head in the same cycle is forwarded into the head state register.
+- A write-back first reads the result RAM word of its entry and is dropped unless the generation there equals its tag. It writes in a later slot, and an allocation of the entry in between sends it back to the read.
+- A first fragment with a parser exception writes its code to the result RAM at D, together with the generation of an allocation, so the write-back queue takes outer write-backs only.
+
+The sweep reads the keys of one set every 16 cycles in a cycle without a lookup, and ways allocated in its read or check cycle are skipped until the next pass. A registered hold request gives the write-back queue, the park release and the sweep their RAM slot. Parked fragments sit in a 64-slot pool with one linked list per series and leave one per cycle through a 2-entry output queue.
+
+A fragment takes one cycle at S8 and at D whatever its set, so the table keeps up with one fragment per cycle. The measured figures come from ``python3 syn/synth.py --top cal_frag_table`` with the table sources alone.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 40 30 30
+
+   * - Unit synthesis (slow corner)
+     - Before
+     - After
+   * - Flops outside macros
+     - BEFORE_FLOPS
+     - AFTER_FLOPS
+   * - Cells
+     - BEFORE_CELLS
+     - AFTER_CELLS
+   * - Macros
+     - BEFORE_MACROS
+     - AFTER_MACROS
+   * - Worst setup slack, data pins (ps)
+     - BEFORE_SLACK
+     - AFTER_SLACK
 
 Flop budget
 -----------

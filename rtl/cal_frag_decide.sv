@@ -6,7 +6,6 @@ module cal_frag_decide
     input logic clk,
     input logic rst_n,
     input logic [15:0] cfg_frag_timeout,
-    input logic [ACTION_WIDTH-1:0] cfg_exception_action,
     input logic pipe_hold,
     input logic [FRAG_TICK_WIDTH-1:0] tick,
     // from S8
@@ -18,18 +17,23 @@ module cal_frag_decide
     // entry flops of the head set
     output logic [FRAG_SET_WIDTH-1:0] decide_set_d,
     input logic [FRAG_WAYS-1:0] table_head_valid,
-    input logic [FRAG_WAYS-1:0][FRAG_GEN_WIDTH-1:0] table_head_gen,
     input logic [FRAG_WAYS-1:0] table_head_known,
     input logic [FRAG_WAYS-1:0] park_set_parked,
     input logic park_full,
+    // state RAM
+    output logic state_read,
+    output logic [FRAG_INDEX_WIDTH-1:0] state_read_entry,
+    input cal_frag_state_t banks_state,
     // to the cache at D
     output logic frag_cache_bypass_d,
     output logic frag_cache_tag_valid_d,
     output cal_frag_tag_t frag_cache_tag_d,
     // state changes, valid only with the pop
-    output cal_frag_update_t decide_update_d,
-    output logic decide_write_d,
-    output cal_frag_write_t decide_write_entry_d,
+    output cal_frag_update_t decide_update_d,  // allocation, also the key RAM write
+    output cal_frag_name_t decide_name_d,
+    output cal_frag_entry_t decide_entry_word_d,
+    output logic decide_state_write_d,
+    output cal_frag_state_t decide_state_d,
     output logic decide_timeout_d,
     output logic [FRAG_WAYS-1:0] decide_timeout_ways_d,
     output logic decide_complete_d,  // the committed range completes the datagram
@@ -39,8 +43,9 @@ module cal_frag_decide
     output logic decide_park_new_d,
     output logic [HANDLE_WIDTH-1:0] decide_handle_d,
     output logic decide_read_d,  // result RAM read for a direct result
-    output logic decide_writeback_d,  // a first fragment writes its parser exception back
-    output cal_frag_writeback_t decide_writeback_entry_d,
+    output logic decide_result_write_d,  // result RAM write of an allocation or a parser code
+    output cal_frag_stored_t decide_result_word_d,
+    output logic decide_known_d,  // a first fragment writes its parser exception
     // S10 result of a bypassed header
     output logic decide_valid_s10,
     output logic decide_use_ram_s10,
@@ -72,7 +77,9 @@ module cal_frag_decide
   assign head_valid_next = head_load ? (skid_valid_q || push_s8) : head_valid_q;
   assign skid_valid_next = skid_load ? push_s8 : skid_valid_q;
 
-  assign skid_view_patched = frag_view_patch(skid_view_q, skid_q.set, skid_q.name, decide_update_d);
+  assign skid_view_patched = frag_view_patch(
+      skid_view_q, skid_q.set, head_q.name == skid_q.name, decide_update_d
+  );
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -106,6 +113,38 @@ module cal_frag_decide
 
   assign decide_valid_stages = {head_valid_q, skid_valid_q};
 
+  // HEAD STATE
+  // The state RAM is read for the header that may enter the head next, so its state is there
+  // when it arrives. A state written at D in the same cycle for that entry reads back
+  // undefined, so it is forwarded instead.
+  cal_frag_state_t head_state_q;
+  cal_frag_state_t head_state;
+  logic            state_fresh_q;
+  logic            state_forward;
+  cal_frag_state_t state_new;
+
+  assign state_read = skid_valid_q || view_valid_s8;
+  assign state_read_entry = skid_valid_q ? {skid_q.set, skid_view_patched.way}
+      : {view_header_s8.set, view_s8.way};
+  assign state_forward = decide_state_write_d && (decide_entry_d == state_read_entry);
+  assign head_state = state_fresh_q ? banks_state : head_state_q;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      state_fresh_q <= 1'b0;
+    end else begin
+      state_fresh_q <= head_load && !state_forward;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (head_load && state_forward) begin
+      head_state_q <= state_new;
+    end else if (state_fresh_q) begin
+      head_state_q <= banks_state;
+    end
+  end
+
   // SERIES LOOKUP
   logic            [      FRAG_WAYS-1:0] way_expired;
   logic            [      FRAG_WAYS-1:0] way_live;
@@ -114,16 +153,15 @@ module cal_frag_decide
   logic            [ FRAG_WAY_WIDTH-1:0] free_way;
   logic            [ FRAG_WAY_WIDTH-1:0] way;
   logic            [ FRAG_GEN_WIDTH-1:0] gen_new;
-  cal_frag_state_t                       fresh_state;
   cal_frag_state_t                       base_state;
   logic            [FRAG_BYTE_WIDTH-1:0] range_start;
   logic            [FRAG_BYTE_WIDTH-1:0] range_stop;
   logic                                  ranges_overlap;
   logic                                  ranges_full;
-  cal_frag_state_t                       state_new;
   logic                                  ranges_complete;
   logic                                  lookup;
   logic                                  first_clean;
+  logic                                  first_coded;
   logic                                  set_full;
   logic                                  accept;
   logic                                  direct;
@@ -134,6 +172,7 @@ module cal_frag_decide
   assign decide_set_d = head_q.set;
   assign lookup = head_valid_q && head_q.lookup;
   assign first_clean = head_q.is_first && (head_q.exception == EXC_NONE);
+  assign first_coded = head_q.is_first && (head_q.exception != EXC_NONE);
 
   always_comb begin
     for (int unsigned index = 0; index < FRAG_WAYS; index++) begin
@@ -143,8 +182,7 @@ module cal_frag_decide
     end
   end
 
-  assign hit = head_view_q.match && way_live[head_view_q.way]
-      && (table_head_gen[head_view_q.way] == head_view_q.gen);
+  assign hit = head_view_q.match && way_live[head_view_q.way];
 
   always_comb begin
     any_free = 1'b0;
@@ -158,18 +196,13 @@ module cal_frag_decide
   end
 
   assign way = hit ? head_view_q.way : free_way;
-  assign gen_new = hit ? table_head_gen[way] : table_head_gen[way] + 1'b1;
+  assign gen_new = hit ? head_view_q.gen[way] : head_view_q.gen[way] + 1'b1;
   assign set_full = !hit && !any_free;
 
   // RANGES
-  always_comb begin
-    fresh_state         = '0;
-    fresh_state.created = tick;
-  end
-
-  assign base_state  = hit ? head_view_q.state : fresh_state;
+  assign base_state = hit ? head_state : '0;
   assign range_start = FRAG_BYTE_WIDTH'({head_q.offset, 3'b000});
-  assign range_stop  = range_start + FRAG_BYTE_WIDTH'(head_q.payload_len);
+  assign range_stop = range_start + FRAG_BYTE_WIDTH'(head_q.payload_len);
 
   cal_frag_ranges u_ranges (
       .state_in       (base_state),
@@ -212,42 +245,44 @@ module cal_frag_decide
   assign frag_cache_tag_d.gen = gen_new;
 
   // STATE CHANGES
+  logic decide_commit_d;
+
+  assign decide_commit_d = pop && lookup && commit;
   assign decide_entry_d = {head_q.set, way};
   assign decide_handle_d = head_q.handle;
+  assign decide_name_d = head_q.name;
 
-  always_comb begin
-    decide_update_d       = '0;
-    decide_update_d.valid = pop && lookup && commit;
-    decide_update_d.alloc = !hit;
-    decide_update_d.set   = head_q.set;
-    decide_update_d.way   = way;
-    decide_update_d.gen   = gen_new;
-    decide_update_d.name  = head_q.name;
-    decide_update_d.state = state_new;
-  end
+  assign decide_update_d.valid = decide_commit_d && !hit;
+  assign decide_update_d.set = head_q.set;
+  assign decide_update_d.way = way;
+  assign decide_update_d.gen = gen_new;
+  assign decide_update_d.created = tick;
 
-  assign decide_write_d = decide_update_d.valid;
-  assign decide_write_entry_d.row = head_q.set[FRAG_SET_WIDTH-1:1];
-  assign decide_write_entry_d.way = way;
-  assign decide_write_entry_d.write_name = !hit;
-  assign decide_write_entry_d.name = head_q.name;
-  assign decide_write_entry_d.state = state_new;
+  assign decide_entry_word_d.name = head_q.name;
+  assign decide_entry_word_d.created = tick;
+  assign decide_entry_word_d.gen = gen_new;
+
+  assign decide_state_write_d = decide_commit_d;
+  assign decide_state_d = state_new;
 
   assign decide_timeout_d = pop && lookup && (way_expired != '0);
   assign decide_timeout_ways_d = way_expired;
-  assign decide_complete_d = decide_update_d.valid && ranges_complete;
-  assign decide_free_d = pop && lookup && direct && ranges_complete;
+  assign decide_complete_d = decide_commit_d && ranges_complete;
   assign decide_park_d = pop && lookup && park;
   assign decide_park_new_d = !hit || !park_set_parked[way];
   assign decide_read_d = pop && lookup && direct;
 
-  assign decide_writeback_d = pop && lookup && head_q.is_first
-      && (head_q.exception != EXC_NONE) && commit;
-  assign decide_writeback_entry_d.tag.index = {head_q.set, way};
-  assign decide_writeback_entry_d.tag.gen = gen_new;
-  assign decide_writeback_entry_d.result.action = '0;
-  assign decide_writeback_entry_d.result.queue = '0;
-  assign decide_writeback_entry_d.result.exception = head_q.exception;
+  // A first fragment with a parser exception writes its code as the series result here. It
+  // frees the series when it completes it and no fragment waits.
+  assign decide_known_d = decide_commit_d && first_coded;
+  assign decide_free_d = (pop && lookup && direct && ranges_complete)
+      || (decide_known_d && ranges_complete && !(hit && park_set_parked[way]));
+
+  assign decide_result_write_d = decide_update_d.valid || decide_known_d;
+  assign decide_result_word_d.gen = gen_new;
+  assign decide_result_word_d.result.action = '0;
+  assign decide_result_word_d.result.queue = '0;
+  assign decide_result_word_d.result.exception = first_coded ? head_q.exception : EXC_NONE;
 
   // S10 RESULT
   always_ff @(posedge clk or negedge rst_n) begin
@@ -258,11 +293,12 @@ module cal_frag_decide
     end
   end
 
+  // The action of an exception result is filled in from the configuration at S10
   always_ff @(posedge clk) begin
     if (pop) begin
       decide_use_ram_s10          <= direct;
       decide_result_s10.handle    <= head_q.handle;
-      decide_result_s10.action    <= cfg_exception_action;
+      decide_result_s10.action    <= '0;
       decide_result_s10.queue     <= '0;
       decide_result_s10.exception <= table_exception;
     end

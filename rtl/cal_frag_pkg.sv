@@ -4,8 +4,6 @@ package cal_frag_pkg;
   import cal_pkg::*;
 
   // SIZES
-  localparam int unsigned FRAG_BANK_ROWS = FRAG_SETS / 2;
-  localparam int unsigned FRAG_ROW_WIDTH = FRAG_SET_WIDTH - 1;
   localparam int unsigned FRAG_BYTE_WIDTH = FRAG_LEN_WIDTH + 1;  // offset * 8 + payload length
   localparam int unsigned FRAG_TICK_WIDTH = 17;  // one bit wider than FRAG_TIMEOUT
   localparam int unsigned FRAG_COUNT_WIDTH = 4;  // ranges held, 0 to FRAG_RANGES
@@ -13,10 +11,7 @@ package cal_frag_pkg;
   localparam int unsigned FRAG_SLOT_COUNT_WIDTH = FRAG_SLOT_WIDTH + 1;
 
   // MAINTENANCE TIMING
-  localparam int unsigned FRAG_QUEUE_DEPTH = 3;  // state writes per bank
-  localparam int unsigned FRAG_QUEUE_COUNT_WIDTH = 2;
-  localparam int unsigned FRAG_QUEUE_HOLD_COUNT = 2;
-  localparam int unsigned FRAG_WB_DEPTH = 6;
+  localparam int unsigned FRAG_WB_DEPTH = 4;
   localparam int unsigned FRAG_WB_COUNT_WIDTH = 3;
   localparam int unsigned FRAG_WB_READY_COUNT = 2;
   localparam int unsigned FRAG_FORCE_AGE = 6;  // wait that raises the hold, served by cycle 8
@@ -24,22 +19,28 @@ package cal_frag_pkg;
   localparam int unsigned FRAG_SWEEP_INTERVAL = 16;  // cycles between sweep reads
   localparam int unsigned FRAG_SWEEP_WIDTH = 4;
 
-  // The series key and the scope of an inner fragment, as held in the key RAM
+  // The series key and the scope of an inner fragment
   typedef struct packed {
     cal_frag_key_t        series;
     logic [VNI_WIDTH-1:0] scope;
   } cal_frag_name_t;
 
-  localparam int unsigned FRAG_NAME_WIDTH = $bits(cal_frag_name_t);
+  // Key RAM word, written only when a series is allocated
+  typedef struct packed {
+    cal_frag_name_t             name;
+    logic [FRAG_TICK_WIDTH-1:0] created;
+    logic [FRAG_GEN_WIDTH-1:0]  gen;
+  } cal_frag_entry_t;
+
+  localparam int unsigned FRAG_ENTRY_WIDTH = $bits(cal_frag_entry_t);
 
   typedef struct packed {
     logic [FRAG_BYTE_WIDTH-1:0] start;
     logic [FRAG_BYTE_WIDTH-1:0] stop;   // first byte past the range
   } cal_frag_range_t;
 
-  // State RAM word
+  // State RAM word, one row per entry
   typedef struct packed {
-    logic [FRAG_TICK_WIDTH-1:0]        created;
     logic                              total_known;
     logic [FRAG_BYTE_WIDTH-1:0]        total;
     logic [FRAG_COUNT_WIDTH-1:0]       count;
@@ -48,7 +49,13 @@ package cal_frag_pkg;
 
   localparam int unsigned FRAG_STATE_WIDTH = $bits(cal_frag_state_t);
 
-  localparam int unsigned FRAG_RESULT_WIDTH = $bits(cal_frag_result_t);
+  // Result RAM word. The generation is written at allocation and checked by write-backs.
+  typedef struct packed {
+    logic [FRAG_GEN_WIDTH-1:0] gen;
+    cal_frag_result_t          result;
+  } cal_frag_stored_t;
+
+  localparam int unsigned FRAG_STORED_WIDTH = $bits(cal_frag_stored_t);
 
   typedef struct packed {
     cal_frag_tag_t    tag;
@@ -68,34 +75,22 @@ package cal_frag_pkg;
     logic [HANDLE_WIDTH-1:0]      handle;
   } cal_frag_header_t;
 
-  // What D knows about the set of its header
+  // What D knows about the set of its header, apart from the series state
   typedef struct packed {
     logic                                      match;    // a live way holds the series
     logic [FRAG_WAY_WIDTH-1:0]                 way;
-    logic [FRAG_GEN_WIDTH-1:0]                 gen;
-    cal_frag_state_t                           state;
+    logic [FRAG_WAYS-1:0][FRAG_GEN_WIDTH-1:0]  gen;
     logic [FRAG_WAYS-1:0][FRAG_TICK_WIDTH-1:0] created;
   } cal_frag_view_t;
 
-  // A state change decided at D, applied to younger views
+  // An allocation decided at D, applied to younger views
   typedef struct packed {
-    logic                      valid;
-    logic                      alloc;
-    logic [FRAG_SET_WIDTH-1:0] set;
-    logic [FRAG_WAY_WIDTH-1:0] way;
-    logic [FRAG_GEN_WIDTH-1:0] gen;
-    cal_frag_name_t            name;
-    cal_frag_state_t           state;
+    logic                       valid;
+    logic [FRAG_SET_WIDTH-1:0]  set;
+    logic [FRAG_WAY_WIDTH-1:0]  way;
+    logic [FRAG_GEN_WIDTH-1:0]  gen;
+    logic [FRAG_TICK_WIDTH-1:0] created;
   } cal_frag_update_t;
-
-  // Maintenance queue entry of one bank
-  typedef struct packed {
-    logic [FRAG_ROW_WIDTH-1:0] row;
-    logic [FRAG_WAY_WIDTH-1:0] way;
-    logic                      write_name;  // allocation, the key RAM is written too
-    cal_frag_name_t            name;
-    cal_frag_state_t           state;
-  } cal_frag_write_t;
 
   // Park slot control
   typedef struct packed {
@@ -113,25 +108,21 @@ package cal_frag_pkg;
     return age > FRAG_TICK_WIDTH'(timeout);
   endfunction
 
-  // Bring a view up to date with a decision taken after its read
-  function automatic cal_frag_view_t frag_view_patch(
-      cal_frag_view_t view, logic [FRAG_SET_WIDTH-1:0] set, cal_frag_name_t name,
-      cal_frag_update_t update);
+  // Bring a view up to date with an allocation decided after its read. The caller compares
+  // the names, so that a registered allocation need not keep its name.
+  function automatic cal_frag_view_t frag_view_patch(cal_frag_view_t view,
+                                                     logic [FRAG_SET_WIDTH-1:0] set,
+                                                     logic same_name, cal_frag_update_t update);
     cal_frag_view_t patched;
     patched = view;
     if (update.valid && (update.set == set)) begin
-      if (update.alloc) begin
-        patched.created[update.way] = update.state.created;
-        if (update.name == name) begin
-          patched.match = 1'b1;
-          patched.way   = update.way;
-          patched.gen   = update.gen;
-          patched.state = update.state;
-        end else if (view.match && (view.way == update.way)) begin
-          patched.match = 1'b0;
-        end
+      patched.created[update.way] = update.created;
+      patched.gen[update.way]     = update.gen;
+      if (same_name) begin
+        patched.match = 1'b1;
+        patched.way   = update.way;
       end else if (view.match && (view.way == update.way)) begin
-        patched.state = update.state;
+        patched.match = 1'b0;
       end
     end
     return patched;

@@ -59,153 +59,125 @@ module cal_frag_table
   end
 
   // UNIT WIRING
-  logic                                                             view_lookup_read;
-  logic                                                             view_lookup_bank;
-  logic                [  FRAG_ROW_WIDTH-1:0]                       view_lookup_row;
-  logic                [  FRAG_SET_WIDTH-1:0]                       view_set_s8;
-  logic                                                             view_valid_s8;
-  cal_frag_header_t                                                 view_header_s8;
-  cal_frag_view_t                                                   view_s8;
-  cal_frag_name_t      [       FRAG_WAYS-1:0]                       banks_lookup_name;
-  cal_frag_state_t     [       FRAG_WAYS-1:0]                       banks_lookup_state;
-  cal_frag_write_t     [                 1:0][FRAG_QUEUE_DEPTH-1:0] banks_queue_entry;
-  logic                [                 1:0][FRAG_QUEUE_DEPTH-1:0] banks_queue_slot_valid;
-  logic                                                             banks_sweep_issue;
-  logic                [       FRAG_WAYS-1:0]                       banks_sweep_stale;
-  logic                [       FRAG_WAYS-1:0][ FRAG_TICK_WIDTH-1:0] banks_sweep_created;
-  logic                                                             banks_hold_need;
-  logic                                                             banks_empty;
-  logic                [  FRAG_SET_WIDTH-1:0]                       decide_set_d;
-  cal_frag_update_t                                                 decide_update_d;
-  logic                                                             decide_write_d;
-  cal_frag_write_t                                                  decide_write_entry_d;
-  logic                                                             decide_timeout_d;
-  logic                [       FRAG_WAYS-1:0]                       decide_timeout_ways_d;
-  logic                                                             decide_complete_d;
-  logic                                                             decide_free_d;
-  logic                [FRAG_INDEX_WIDTH-1:0]                       decide_entry_d;
-  logic                                                             decide_park_d;
-  logic                                                             decide_park_new_d;
-  logic                [    HANDLE_WIDTH-1:0]                       decide_handle_d;
-  logic                                                             decide_read_d;
-  logic                                                             decide_writeback_d;
-  cal_frag_writeback_t                                              decide_writeback_entry_d;
-  logic                                                             decide_valid_s10;
-  logic                                                             decide_use_ram_s10;
-  cal_result_t                                                      decide_result_s10;
-  logic                [                 1:0]                       decide_valid_stages;
-  logic                [       FRAG_WAYS-1:0]                       park_set_parked;
-  logic                                                             park_full;
-  logic                                                             park_release_wants;
-  logic                                                             park_result_read;
-  logic                [FRAG_INDEX_WIDTH-1:0]                       park_result_index;
-  logic                                                             park_last_left;
-  logic                [FRAG_INDEX_WIDTH-1:0]                       park_last_entry;
-  logic                                                             park_query_parked;
-  logic                                                             park_event_timeout;
-  logic                                                             park_empty;
-  cal_frag_result_t                                                 result_rdata;
+  logic                                    view_lookup_read;
+  logic             [  FRAG_SET_WIDTH-1:0] view_lookup_set;
+  logic             [  FRAG_SET_WIDTH-1:0] view_set_s8;
+  logic                                    view_valid_s8;
+  cal_frag_header_t                        view_header_s8;
+  cal_frag_view_t                          view_s8;
+  cal_frag_entry_t  [       FRAG_WAYS-1:0] banks_entry;
+  cal_frag_state_t                         banks_state;
+  logic                                    state_read;
+  logic             [FRAG_INDEX_WIDTH-1:0] state_read_entry;
+  logic             [  FRAG_SET_WIDTH-1:0] decide_set_d;
+  cal_frag_update_t                        decide_update_d;
+  cal_frag_name_t                          decide_name_d;
+  cal_frag_entry_t                         decide_entry_word_d;
+  logic                                    decide_state_write_d;
+  cal_frag_state_t                         decide_state_d;
+  logic                                    decide_timeout_d;
+  logic             [       FRAG_WAYS-1:0] decide_timeout_ways_d;
+  logic                                    decide_complete_d;
+  logic                                    decide_free_d;
+  logic             [FRAG_INDEX_WIDTH-1:0] decide_entry_d;
+  logic                                    decide_park_d;
+  logic                                    decide_park_new_d;
+  logic             [    HANDLE_WIDTH-1:0] decide_handle_d;
+  logic                                    decide_read_d;
+  logic                                    decide_result_write_d;
+  cal_frag_stored_t                        decide_result_word_d;
+  logic                                    decide_known_d;
+  logic                                    decide_valid_s10;
+  logic                                    decide_use_ram_s10;
+  cal_result_t                             decide_result_s10;
+  logic             [                 1:0] decide_valid_stages;
+  logic             [       FRAG_WAYS-1:0] park_set_parked;
+  logic                                    park_full;
+  logic                                    park_release_wants;
+  logic                                    park_result_read;
+  logic             [FRAG_INDEX_WIDTH-1:0] park_result_index;
+  logic                                    park_last_left;
+  logic             [FRAG_INDEX_WIDTH-1:0] park_last_entry;
+  logic                                    park_query_parked;
+  logic                                    park_event_timeout;
+  logic                                    park_empty;
+  cal_frag_stored_t                        result_rdata;
 
   // ENTRY FLOPS
-  logic                [    FRAG_ENTRIES-1:0]                       valid_q;
-  logic                [    FRAG_ENTRIES-1:0][  FRAG_GEN_WIDTH-1:0] gen_q;
-  logic                [    FRAG_ENTRIES-1:0]                       known_q;
-  logic                [    FRAG_ENTRIES-1:0]                       complete_q;
-  logic                [       FRAG_WAYS-1:0]                       view_set_valid;
-  logic                [       FRAG_WAYS-1:0][  FRAG_GEN_WIDTH-1:0] view_set_gen;
-  logic                [       FRAG_WAYS-1:0]                       head_set_valid;
-  logic                [       FRAG_WAYS-1:0][  FRAG_GEN_WIDTH-1:0] head_set_gen;
-  logic                [       FRAG_WAYS-1:0]                       head_set_known;
+  logic             [    FRAG_ENTRIES-1:0] valid_q;
+  logic             [    FRAG_ENTRIES-1:0] known_q;
+  logic             [    FRAG_ENTRIES-1:0] complete_q;
+  logic             [       FRAG_WAYS-1:0] view_set_valid;
+  logic             [       FRAG_WAYS-1:0] head_set_valid;
+  logic             [       FRAG_WAYS-1:0] head_set_known;
 
   for (genvar way = 0; way < FRAG_WAYS; way++) begin : g_set_flops
     assign view_set_valid[way] = valid_q[{view_set_s8, FRAG_WAY_WIDTH'(way)}];
-    assign view_set_gen[way]   = gen_q[{view_set_s8, FRAG_WAY_WIDTH'(way)}];
     assign head_set_valid[way] = valid_q[{decide_set_d, FRAG_WAY_WIDTH'(way)}];
-    assign head_set_gen[way]   = gen_q[{decide_set_d, FRAG_WAY_WIDTH'(way)}];
     assign head_set_known[way] = known_q[{decide_set_d, FRAG_WAY_WIDTH'(way)}];
   end
 
   // SUBUNITS
   cal_frag_view u_view (
-      .clk                   (clk),
-      .rst_n                 (rst_n),
-      .pipe_hold             (pipe_hold),
-      .parser_valid_s7       (parser_valid_s7),
-      .parser_result_s7      (parser_result_s7),
-      .parser_sideband_s7    (parser_sideband_s7),
-      .hash_frag_set_s7      (hash_frag_set_s7),
-      .view_lookup_read      (view_lookup_read),
-      .view_lookup_bank      (view_lookup_bank),
-      .view_lookup_row       (view_lookup_row),
-      .banks_lookup_name     (banks_lookup_name),
-      .banks_lookup_state    (banks_lookup_state),
-      .banks_queue_entry     (banks_queue_entry),
-      .banks_queue_slot_valid(banks_queue_slot_valid),
-      .decide_update_d       (decide_update_d),
-      .table_set_valid       (view_set_valid),
-      .table_set_gen         (view_set_gen),
-      .view_set_s8           (view_set_s8),
-      .view_valid_s8         (view_valid_s8),
-      .view_header_s8        (view_header_s8),
-      .view_s8               (view_s8)
+      .clk               (clk),
+      .rst_n             (rst_n),
+      .pipe_hold         (pipe_hold),
+      .parser_valid_s7   (parser_valid_s7),
+      .parser_result_s7  (parser_result_s7),
+      .parser_sideband_s7(parser_sideband_s7),
+      .hash_frag_set_s7  (hash_frag_set_s7),
+      .view_lookup_read  (view_lookup_read),
+      .view_lookup_set   (view_lookup_set),
+      .banks_entry       (banks_entry),
+      .decide_update_d   (decide_update_d),
+      .decide_name_d     (decide_name_d),
+      .table_set_valid   (view_set_valid),
+      .view_set_s8       (view_set_s8),
+      .view_valid_s8     (view_valid_s8),
+      .view_header_s8    (view_header_s8),
+      .view_s8           (view_s8)
   );
 
   // SWEEP
-  logic [FRAG_SET_WIDTH-1:0]                     sweep_set_q;
-  logic                                          sweep_want;
-  logic                                          sweep_check_q;
-  logic [FRAG_SET_WIDTH-1:0]                     sweep_check_set_q;
-  logic [     FRAG_WAYS-1:0]                     sweep_check_ways_q;
-  logic [     FRAG_WAYS-1:0][FRAG_GEN_WIDTH-1:0] sweep_check_gen_q;
-  logic [     FRAG_WAYS-1:0]                     sweep_expired;
-  logic                                          sweep_timeout;
-  logic [FRAG_AGE_WIDTH-1:0]                     sweep_wait_q;
-  logic [     FRAG_WAYS-1:0]                     sweep_set_valid;
-
-  for (genvar way = 0; way < FRAG_WAYS; way++) begin : g_sweep_valid
-    assign sweep_set_valid[way] = valid_q[{sweep_set_q, FRAG_WAY_WIDTH'(way)}];
-  end
-
-  // The sweep visits one set every FRAG_SWEEP_INTERVAL cycles, so that it takes a bank slot
-  // from dense fragment traffic only rarely. A pass over the table takes at most
-  // FRAG_SETS * (FRAG_SWEEP_INTERVAL + 8) cycles.
+  // The sweep reads the keys of one set every FRAG_SWEEP_INTERVAL cycles in a cycle without a
+  // lookup. A pass over the table takes at most FRAG_SETS * (FRAG_SWEEP_INTERVAL + 8) cycles.
+  logic [  FRAG_SET_WIDTH-1:0] sweep_set_q;
+  logic                        sweep_want;
+  logic                        sweep_read;
+  logic                        sweep_check_q;
+  logic [  FRAG_SET_WIDTH-1:0] sweep_check_set_q;
+  logic [       FRAG_WAYS-1:0] sweep_check_ways_q;
+  logic [       FRAG_WAYS-1:0] sweep_expired;
+  logic                        sweep_timeout;
+  logic [  FRAG_AGE_WIDTH-1:0] sweep_wait_q;
+  logic [       FRAG_WAYS-1:0] sweep_set_valid;
+  logic [       FRAG_WAYS-1:0] sweep_alloc_ways;
+  logic [       FRAG_WAYS-1:0] check_alloc_ways;
   logic [FRAG_SWEEP_WIDTH-1:0] sweep_pace_q;
   logic                        sweep_due;
 
+  for (genvar way = 0; way < FRAG_WAYS; way++) begin : g_sweep_valid
+    assign sweep_set_valid[way] = valid_q[{sweep_set_q, FRAG_WAY_WIDTH'(way)}];
+    assign sweep_alloc_ways[way] = decide_update_d.valid && (decide_update_d.set == sweep_set_q)
+        && (decide_update_d.way == FRAG_WAY_WIDTH'(way));
+    assign check_alloc_ways[way] = decide_update_d.valid
+        && (decide_update_d.set == sweep_check_set_q)
+        && (decide_update_d.way == FRAG_WAY_WIDTH'(way));
+  end
+
   assign sweep_due  = sweep_pace_q == '0;
   assign sweep_want = sweep_due && (sweep_set_valid != '0);
+  assign sweep_read = sweep_want && !view_lookup_read;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       sweep_pace_q <= '0;
-    end else if (banks_sweep_issue) begin
+    end else if (sweep_read) begin
       sweep_pace_q <= FRAG_SWEEP_WIDTH'(FRAG_SWEEP_INTERVAL - 1);
     end else if (!sweep_due) begin
       sweep_pace_q <= sweep_pace_q - 1'b1;
     end
   end
-
-  cal_frag_banks u_banks (
-      .clk                   (clk),
-      .rst_n                 (rst_n),
-      .lookup_read           (view_lookup_read),
-      .lookup_bank           (view_lookup_bank),
-      .lookup_row            (view_lookup_row),
-      .banks_lookup_name     (banks_lookup_name),
-      .banks_lookup_state    (banks_lookup_state),
-      .decide_write_d        (decide_write_d),
-      .decide_bank_d         (decide_set_d[0]),
-      .decide_write_entry_d  (decide_write_entry_d),
-      .banks_queue_entry     (banks_queue_entry),
-      .banks_queue_slot_valid(banks_queue_slot_valid),
-      .sweep_set             (sweep_set_q),
-      .sweep_want            (sweep_want),
-      .banks_sweep_issue     (banks_sweep_issue),
-      .banks_sweep_stale     (banks_sweep_stale),
-      .banks_sweep_created   (banks_sweep_created),
-      .banks_hold_need       (banks_hold_need),
-      .banks_empty           (banks_empty)
-  );
 
   // The pointer skips sets without a live entry and stops at the others until they are read
   always_ff @(posedge clk or negedge rst_n) begin
@@ -214,11 +186,11 @@ module cal_frag_table
       sweep_check_q <= 1'b0;
       sweep_wait_q  <= '0;
     end else begin
-      sweep_check_q <= banks_sweep_issue;
-      if (banks_sweep_issue || (sweep_due && (sweep_set_valid == '0))) begin
+      sweep_check_q <= sweep_read;
+      if (sweep_read || (sweep_due && (sweep_set_valid == '0))) begin
         sweep_set_q <= sweep_set_q + 1'b1;
       end
-      if (banks_sweep_issue || !sweep_want) begin
+      if (sweep_read || !sweep_want) begin
         sweep_wait_q <= '0;
       end else if (sweep_wait_q != '1) begin
         sweep_wait_q <= sweep_wait_q + 1'b1;
@@ -226,110 +198,145 @@ module cal_frag_table
     end
   end
 
-  // An allocation still queued leaves an old creation time in the RAM, and one decided after
-  // the read changes the generation, so both ways are skipped until the next pass.
+  // A way allocated in the cycle of the read reads back undefined, and one allocated in the
+  // check cycle is a new series, so both are left for the next pass.
   always_ff @(posedge clk) begin
-    if (banks_sweep_issue) begin
+    if (sweep_read) begin
       sweep_check_set_q  <= sweep_set_q;
-      sweep_check_ways_q <= sweep_set_valid & ~banks_sweep_stale;
-      for (int unsigned way = 0; way < FRAG_WAYS; way++) begin
-        sweep_check_gen_q[way] <= gen_q[{sweep_set_q, FRAG_WAY_WIDTH'(way)}];
-      end
+      sweep_check_ways_q <= sweep_set_valid & ~sweep_alloc_ways;
     end
   end
 
   always_comb begin
     for (int unsigned way = 0; way < FRAG_WAYS; way++) begin
-      sweep_expired[way] = sweep_check_q && sweep_check_ways_q[way]
+      sweep_expired[way] = sweep_check_q && sweep_check_ways_q[way] && !check_alloc_ways[way]
           && valid_q[{sweep_check_set_q, FRAG_WAY_WIDTH'(way)}]
-          && (gen_q[{sweep_check_set_q, FRAG_WAY_WIDTH'(way)}] == sweep_check_gen_q[way])
-          && frag_expired(tick_q, banks_sweep_created[way], cfg.frag_timeout);
+          && frag_expired(tick_q, banks_entry[way].created, cfg.frag_timeout);
     end
   end
 
   assign sweep_timeout = sweep_expired != '0;
 
+  // RAMS
+  cal_frag_banks u_banks (
+      .clk                 (clk),
+      .lookup_read         (view_lookup_read),
+      .lookup_set          (view_lookup_set),
+      .sweep_read          (sweep_read),
+      .sweep_set           (sweep_set_q),
+      .banks_entry         (banks_entry),
+      .decide_alloc_d      (decide_update_d.valid),
+      .decide_entry_d      (decide_entry_d),
+      .decide_entry_word_d (decide_entry_word_d),
+      .state_read          (state_read),
+      .state_read_entry    (state_read_entry),
+      .banks_state         (banks_state),
+      .decide_state_write_d(decide_state_write_d),
+      .decide_state_d      (decide_state_d)
+  );
+
   // DECISION
   cal_frag_decide u_decide (
-      .clk                     (clk),
-      .rst_n                   (rst_n),
-      .cfg_frag_timeout        (cfg.frag_timeout),
-      .cfg_exception_action    (cfg.exception_action),
-      .pipe_hold               (pipe_hold),
-      .tick                    (tick_q),
-      .view_valid_s8           (view_valid_s8),
-      .view_header_s8          (view_header_s8),
-      .view_s8                 (view_s8),
-      .cache_frag_pop_d        (cache_frag_pop_d),
-      .decide_set_d            (decide_set_d),
-      .table_head_valid        (head_set_valid),
-      .table_head_gen          (head_set_gen),
-      .table_head_known        (head_set_known),
-      .park_set_parked         (park_set_parked),
-      .park_full               (park_full),
-      .frag_cache_bypass_d     (frag_cache_bypass_d),
-      .frag_cache_tag_valid_d  (frag_cache_tag_valid_d),
-      .frag_cache_tag_d        (frag_cache_tag_d),
-      .decide_update_d         (decide_update_d),
-      .decide_write_d          (decide_write_d),
-      .decide_write_entry_d    (decide_write_entry_d),
-      .decide_timeout_d        (decide_timeout_d),
-      .decide_timeout_ways_d   (decide_timeout_ways_d),
-      .decide_complete_d       (decide_complete_d),
-      .decide_free_d           (decide_free_d),
-      .decide_entry_d          (decide_entry_d),
-      .decide_park_d           (decide_park_d),
-      .decide_park_new_d       (decide_park_new_d),
-      .decide_handle_d         (decide_handle_d),
-      .decide_read_d           (decide_read_d),
-      .decide_writeback_d      (decide_writeback_d),
-      .decide_writeback_entry_d(decide_writeback_entry_d),
-      .decide_valid_s10        (decide_valid_s10),
-      .decide_use_ram_s10      (decide_use_ram_s10),
-      .decide_result_s10       (decide_result_s10),
-      .decide_valid_stages     (decide_valid_stages)
+      .clk                   (clk),
+      .rst_n                 (rst_n),
+      .cfg_frag_timeout      (cfg.frag_timeout),
+      .pipe_hold             (pipe_hold),
+      .tick                  (tick_q),
+      .view_valid_s8         (view_valid_s8),
+      .view_header_s8        (view_header_s8),
+      .view_s8               (view_s8),
+      .cache_frag_pop_d      (cache_frag_pop_d),
+      .decide_set_d          (decide_set_d),
+      .table_head_valid      (head_set_valid),
+      .table_head_known      (head_set_known),
+      .park_set_parked       (park_set_parked),
+      .park_full             (park_full),
+      .state_read            (state_read),
+      .state_read_entry      (state_read_entry),
+      .banks_state           (banks_state),
+      .frag_cache_bypass_d   (frag_cache_bypass_d),
+      .frag_cache_tag_valid_d(frag_cache_tag_valid_d),
+      .frag_cache_tag_d      (frag_cache_tag_d),
+      .decide_update_d       (decide_update_d),
+      .decide_name_d         (decide_name_d),
+      .decide_entry_word_d   (decide_entry_word_d),
+      .decide_state_write_d  (decide_state_write_d),
+      .decide_state_d        (decide_state_d),
+      .decide_timeout_d      (decide_timeout_d),
+      .decide_timeout_ways_d (decide_timeout_ways_d),
+      .decide_complete_d     (decide_complete_d),
+      .decide_free_d         (decide_free_d),
+      .decide_entry_d        (decide_entry_d),
+      .decide_park_d         (decide_park_d),
+      .decide_park_new_d     (decide_park_new_d),
+      .decide_handle_d       (decide_handle_d),
+      .decide_read_d         (decide_read_d),
+      .decide_result_write_d (decide_result_write_d),
+      .decide_result_word_d  (decide_result_word_d),
+      .decide_known_d        (decide_known_d),
+      .decide_valid_s10      (decide_valid_s10),
+      .decide_use_ram_s10    (decide_use_ram_s10),
+      .decide_result_s10     (decide_result_s10),
+      .decide_valid_stages   (decide_valid_stages)
   );
 
   // WRITE-BACK QUEUE
+  // A write-back first reads the result RAM word of its entry and goes on only when the
+  // generation there is its own, then writes the result in a later slot.
   cal_frag_writeback_t [FRAG_WB_DEPTH-1:0] wb_q;
   logic [FRAG_WB_COUNT_WIDTH-1:0] wb_count_q;
   logic [FRAG_WB_COUNT_WIDTH-1:0] wb_count_next;
   logic [FRAG_AGE_WIDTH-1:0] wb_wait_q;
   logic [FRAG_AGE_WIDTH-1:0] release_wait_q;
-  logic wb_push_outer;
+  logic wb_check_q;  // the read of the head entry returns now
+  logic wb_checked_q;  // the head entry holds the generation of the tag
+  logic wb_wants;
   logic wb_grant;
-  logic wb_match;
+  logic wb_read;
   logic wb_write;
+  logic wb_pop;
+  logic wb_alloc_clash;
+  logic wb_gen_match;
   logic [FRAG_INDEX_WIDTH-1:0] wb_index;
+  logic decide_port;
   logic turn_q;  // 1: the release goes first when both want the RAM
   logic release_port_free;
   logic wb_ready_q;
-  cal_frag_writeback_t wb_outer;
 
-  assign wb_push_outer = arb_frag_wb_valid;
-  assign wb_outer.tag = arb_frag_wb_tag;
-  assign wb_outer.result = arb_frag_wb_result;
-
-  assign wb_grant = (wb_count_q != '0) && !decide_read_d && !(park_release_wants && turn_q);
-  assign release_port_free = !decide_read_d && !wb_grant;
+  assign decide_port = decide_read_d || decide_result_write_d;
   assign wb_index = wb_q[0].tag.index;
-  assign wb_match = valid_q[wb_index] && (gen_q[wb_index] == wb_q[0].tag.gen);
-  assign wb_write = wb_grant && wb_match;
+  assign wb_wants = (wb_count_q != '0) && !wb_check_q;
+  assign wb_grant = wb_wants && !decide_port && !(park_release_wants && turn_q);
+  assign release_port_free = !decide_port && !wb_grant;
+  assign wb_read = wb_grant && !wb_checked_q;
+  assign wb_alloc_clash = decide_update_d.valid && (decide_entry_d == wb_index);
+  assign wb_gen_match = (result_rdata.gen == wb_q[0].tag.gen) && valid_q[wb_index]
+      && !wb_alloc_clash;
+  assign wb_write = wb_grant && wb_checked_q && valid_q[wb_index];
+  assign wb_pop = (wb_check_q && !wb_gen_match) || (wb_grant && wb_checked_q);
 
-  assign wb_count_next = wb_count_q + FRAG_WB_COUNT_WIDTH'(wb_push_outer)
-      + FRAG_WB_COUNT_WIDTH'(decide_writeback_d) - FRAG_WB_COUNT_WIDTH'(wb_grant);
+  assign wb_count_next = wb_count_q + FRAG_WB_COUNT_WIDTH'(arb_frag_wb_valid)
+      - FRAG_WB_COUNT_WIDTH'(wb_pop);
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       wb_count_q     <= '0;
       wb_ready_q     <= 1'b0;
+      wb_check_q     <= 1'b0;
+      wb_checked_q   <= 1'b0;
       wb_wait_q      <= '0;
       release_wait_q <= '0;
       turn_q         <= 1'b0;
     end else begin
       wb_count_q <= wb_count_next;
       wb_ready_q <= wb_count_next <= FRAG_WB_COUNT_WIDTH'(FRAG_WB_READY_COUNT);
-      if (wb_grant || (wb_count_q == '0)) begin
+      wb_check_q <= wb_read && !hash_cache_flush;
+      if (wb_pop || hash_cache_flush || wb_alloc_clash) begin
+        wb_checked_q <= 1'b0;
+      end else if (wb_check_q) begin
+        wb_checked_q <= 1'b1;
+      end
+      if (wb_grant || !wb_wants) begin
         wb_wait_q <= '0;
       end else if (wb_wait_q != '1) begin
         wb_wait_q <= wb_wait_q + 1'b1;
@@ -339,29 +346,25 @@ module cal_frag_table
       end else if (release_wait_q != '1) begin
         release_wait_q <= release_wait_q + 1'b1;
       end
-      if (park_release_wants && (wb_count_q != '0) && !decide_read_d) begin
+      if (park_release_wants && wb_wants && !decide_port) begin
         turn_q <= !turn_q;
       end
     end
   end
 
-  // Shift queue, slot 0 is the oldest. The outer write-back enters ahead of the inner one.
+  // Shift queue, slot 0 is the oldest
   logic [FRAG_WB_COUNT_WIDTH-1:0] wb_base;
 
-  assign wb_base = wb_count_q - FRAG_WB_COUNT_WIDTH'(wb_grant);
+  assign wb_base = wb_count_q - FRAG_WB_COUNT_WIDTH'(wb_pop);
 
   always_ff @(posedge clk) begin
     for (int unsigned slot = 0; slot < FRAG_WB_DEPTH; slot++) begin
-      if (wb_grant && (slot + 1 < FRAG_WB_DEPTH)
-          && (FRAG_WB_COUNT_WIDTH'(slot + 1) < wb_count_q)) begin
+      if (wb_pop && (slot + 1 < FRAG_WB_DEPTH) && (FRAG_WB_COUNT_WIDTH'(slot + 1) < wb_count_q)) begin
         wb_q[slot] <= wb_q[(slot+1)%FRAG_WB_DEPTH];
       end
-      if (wb_push_outer && (FRAG_WB_COUNT_WIDTH'(slot) == wb_base)) begin
-        wb_q[slot] <= wb_outer;
-      end
-      if (decide_writeback_d
-          && (FRAG_WB_COUNT_WIDTH'(slot) == wb_base + FRAG_WB_COUNT_WIDTH'(wb_push_outer))) begin
-        wb_q[slot] <= decide_writeback_entry_d;
+      if (arb_frag_wb_valid && (FRAG_WB_COUNT_WIDTH'(slot) == wb_base)) begin
+        wb_q[slot].tag    <= arb_frag_wb_tag;
+        wb_q[slot].result <= arb_frag_wb_result;
       end
     end
   end
@@ -370,20 +373,22 @@ module cal_frag_table
 
   // RESULT RAM
   logic                                    result_en;
+  logic                                    result_we;
   logic             [FRAG_INDEX_WIDTH-1:0] result_addr;
-  cal_frag_result_t                        result_wdata;
+  cal_frag_stored_t                        result_wdata;
 
-  assign result_en = decide_read_d || wb_write || park_result_read;
-  assign result_addr = decide_read_d ? decide_entry_d : (wb_grant ? wb_index : park_result_index);
-  assign result_wdata = wb_q[0].result;
+  assign result_en = decide_port || wb_grant || park_result_read;
+  assign result_we = decide_result_write_d || wb_write;
+  assign result_addr = decide_port ? decide_entry_d : (wb_grant ? wb_index : park_result_index);
+  assign result_wdata = decide_port ? decide_result_word_d : {wb_q[0].tag.gen, wb_q[0].result};
 
   cal_sram_sp #(
       .DEPTH(FRAG_ENTRIES),
-      .WIDTH(FRAG_RESULT_WIDTH)
+      .WIDTH(FRAG_STORED_WIDTH)
   ) u_result_ram (
       .clk  (clk),
       .en   (result_en),
-      .we   (wb_write),
+      .we   (result_we),
       .addr (result_addr),
       .wdata(result_wdata),
       .rdata(result_rdata)
@@ -412,7 +417,7 @@ module cal_frag_table
       .park_release_wants     (park_release_wants),
       .park_result_read       (park_result_read),
       .park_result_index      (park_result_index),
-      .result_rdata           (result_rdata),
+      .result_rdata           (result_rdata.result),
       .frag_arb_release_valid (frag_arb_release_valid),
       .frag_arb_release_result(frag_arb_release_result),
       .arb_frag_release_ready (arb_frag_release_ready),
@@ -441,7 +446,8 @@ module cal_frag_table
 
   assign last_complete = complete_q[park_last_entry]
       || (decide_complete_d && (decide_entry_d == park_last_entry));
-  assign last_known = known_q[park_last_entry] || (wb_write && (wb_index == park_last_entry));
+  assign last_known = known_q[park_last_entry] || (wb_write && (wb_index == park_last_entry))
+      || (decide_known_d && (decide_entry_d == park_last_entry));
   assign last_free = park_last_left && valid_q[park_last_entry] && last_complete && last_known;
 
   always_comb begin
@@ -471,7 +477,6 @@ module cal_frag_table
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       valid_q    <= '0;
-      gen_q      <= '0;
       known_q    <= '0;
       complete_q <= '0;
     end else begin
@@ -483,14 +488,17 @@ module cal_frag_table
       if (wb_write) begin
         known_q[wb_index] <= 1'b1;
       end
+      if (decide_known_d) begin
+        known_q[decide_entry_d] <= 1'b1;
+      end
       if (decide_complete_d) begin
         complete_q[decide_entry_d] <= 1'b1;
       end
-      // An allocation wins over every clear of the same entry in its cycle
-      if (decide_update_d.valid && decide_update_d.alloc && !hash_cache_flush) begin
-        valid_q[decide_entry_d]    <= 1'b1;
-        gen_q[decide_entry_d]      <= decide_update_d.gen;
-        known_q[decide_entry_d]    <= 1'b0;
+      // An allocation wins over every other clear of the same entry in its cycle. A coded first
+      // fragment that completes its new series frees it at once.
+      if (decide_update_d.valid && !hash_cache_flush) begin
+        valid_q[decide_entry_d]    <= !decide_free_d;
+        known_q[decide_entry_d]    <= decide_known_d;
         complete_q[decide_entry_d] <= decide_complete_d;
       end
     end
@@ -500,11 +508,13 @@ module cal_frag_table
   always_comb begin
     frag_arb_result_s10 = decide_result_s10;
     if (decide_use_ram_s10) begin
-      if (result_rdata.exception == EXC_NONE) begin
-        frag_arb_result_s10.action = result_rdata.action;
-        frag_arb_result_s10.queue  = result_rdata.queue;
-      end
-      frag_arb_result_s10.exception = result_rdata.exception;
+      frag_arb_result_s10.action    = result_rdata.result.action;
+      frag_arb_result_s10.queue     = result_rdata.result.queue;
+      frag_arb_result_s10.exception = result_rdata.result.exception;
+    end
+    if (frag_arb_result_s10.exception != EXC_NONE) begin
+      frag_arb_result_s10.action = cfg.exception_action;
+      frag_arb_result_s10.queue  = '0;
     end
   end
 
@@ -515,8 +525,7 @@ module cal_frag_table
     if (!rst_n) begin
       frag_cache_hold_req <= 1'b0;
     end else begin
-      frag_cache_hold_req <= banks_hold_need
-          || (wb_count_next > FRAG_WB_COUNT_WIDTH'(FRAG_WB_READY_COUNT))
+      frag_cache_hold_req <= (wb_count_next > FRAG_WB_COUNT_WIDTH'(FRAG_WB_READY_COUNT))
           || (wb_wait_q >= FRAG_AGE_WIDTH'(FRAG_FORCE_AGE))
           || (release_wait_q >= FRAG_AGE_WIDTH'(FRAG_FORCE_AGE))
           || (sweep_wait_q >= FRAG_AGE_WIDTH'(FRAG_FORCE_AGE));
@@ -525,7 +534,7 @@ module cal_frag_table
 
   // STATUS
   assign frag_valid_stages = {decide_valid_stages, view_valid_s8};
-  assign frag_empty = park_empty && (wb_count_q == '0) && banks_empty;
+  assign frag_empty = park_empty && (wb_count_q == '0);
   assign frag_event_timeout = park_event_timeout;
 
 endmodule

@@ -1,4 +1,4 @@
-// Bound checks of the fragment table queues, ports and entry invariants.
+// Bound checks of the fragment table RAM ports, write-back queue and entry invariants.
 module cal_frag_table_sva
   import cal_pkg::*;
   import cal_frag_pkg::*;
@@ -6,11 +6,12 @@ module cal_frag_table_sva
     input logic clk,
     input logic rst_n,
     input logic pipe_hold,
-    input logic [1:0][FRAG_QUEUE_COUNT_WIDTH-1:0] queue_count,
-    input logic [1:0][FRAG_AGE_WIDTH-1:0] queue_age,
-    input logic decide_write_d,
-    input logic decide_bank_d,
     input logic [FRAG_WB_COUNT_WIDTH-1:0] wb_count,
+    input logic wb_check,
+    input logic wb_checked,
+    input logic wb_write,
+    input logic wb_grant,
+    input logic [FRAG_AGE_WIDTH-1:0] wb_wait,
     input logic arb_frag_wb_valid,
     input logic frag_arb_wb_ready,
     input logic frag_arb_release_valid,
@@ -20,14 +21,18 @@ module cal_frag_table_sva
     input logic frag_cache_bypass_d,
     input logic frag_cache_tag_valid_d,
     input logic decide_read_d,
-    input logic wb_write,
+    input logic decide_result_write_d,
     input logic park_result_read,
     input logic decide_park_d,
     input logic park_full,
     input logic [FRAG_SLOT_COUNT_WIDTH-1:0] park_used,
     input logic view_lookup_read,
-    input logic view_lookup_bank,
-    input logic [1:0] bank_write
+    input logic sweep_read,
+    input logic decide_alloc_d,
+    input logic decide_state_write_d,
+    input logic state_fresh,
+    input logic state_forward,
+    input logic head_load
 );
 
   default clocking @(posedge clk);
@@ -35,22 +40,21 @@ module cal_frag_table_sva
 
   default disable iff (!rst_n);
 
-  // STATE WRITE QUEUES
-  for (genvar bank = 0; bank < 2; bank++) begin : g_bank
-    frag_queue_no_push_when_full :
-    assert property ((queue_count[bank] == FRAG_QUEUE_COUNT_WIDTH'(FRAG_QUEUE_DEPTH))
-        && decide_write_d && (decide_bank_d == 1'(bank)) |-> bank_write[bank])
-    else $error("%m: state pushed into full queue %0d", bank);
+  // KEY AND STATE RAMS
+  frag_sweep_not_lookup :
+  assert property (!(sweep_read && view_lookup_read))
+  else $error("%m: sweep read and lookup read in one cycle");
 
-    frag_queue_write_not_read :
-    assert property (bank_write[bank] |-> !(view_lookup_read && (view_lookup_bank == 1'(bank))))
-    else $error("%m: state write and lookup read in bank %0d", bank);
+  frag_alloc_writes_state :
+  assert property (decide_alloc_d |-> decide_state_write_d)
+  else $error("%m: allocation without its state write");
 
-    // A queued write gets its slot by cycle 8 of its wait, because the hold stops lookups
-    frag_queue_forced_slot :
-    assert property ((queue_count[bank] != '0) |-> (queue_age[bank] <= FRAG_AGE_WIDTH'(8)))
-    else $error("%m: state write %0d waited past its forced slot", bank);
-  end
+  frag_forward_only_on_load :
+  assert property (state_forward && head_load |=> !state_fresh)
+  else $error("%m: forwarded state overwritten by the RAM read");
+
+  frag_state_forward_cover :
+  cover property (state_forward && head_load);
 
   // WRITE-BACKS
   frag_wb_bound :
@@ -61,10 +65,28 @@ module cal_frag_table_sva
   assert property (arb_frag_wb_valid |-> frag_arb_wb_ready)
   else $error("%m: write-back sent while not ready");
 
+  frag_wb_write_checked :
+  assert property (wb_write |-> wb_checked)
+  else $error("%m: write-back written before its generation check");
+
+  frag_wb_check_follows_read :
+  assert property (wb_check |-> $past(wb_grant && !wb_checked))
+  else $error("%m: write-back check without its read");
+
+  frag_wb_forced_cover :
+  cover property (wb_wait >= FRAG_AGE_WIDTH'(FRAG_FORCE_AGE) ##[1:8] wb_grant);
+
+  frag_wb_drop_cover :
+  cover property (wb_check && !wb_checked ##1 !wb_checked && (wb_count == '0));
+
   // RESULT RAM PORT
   frag_result_ram_one_user :
-  assert property ($onehot0({decide_read_d, wb_write, park_result_read}))
+  assert property ($onehot0({decide_read_d || decide_result_write_d, wb_grant, park_result_read}))
   else $error("%m: two users of the result RAM in one cycle");
+
+  frag_decide_one_port_use :
+  assert property (!(decide_read_d && decide_result_write_d))
+  else $error("%m: direct read and result write at D in one cycle");
 
   // PARK POOL
   frag_park_bound :
@@ -101,11 +123,12 @@ bind cal_frag_table cal_frag_table_sva u_cal_frag_table_sva (
     .clk                    (clk),
     .rst_n                  (rst_n),
     .pipe_hold              (pipe_hold),
-    .queue_count            (u_banks.count_q),
-    .queue_age              (u_banks.age_q),
-    .decide_write_d         (decide_write_d),
-    .decide_bank_d          (decide_set_d[0]),
     .wb_count               (wb_count_q),
+    .wb_check               (wb_check_q),
+    .wb_checked             (wb_checked_q),
+    .wb_write               (wb_write),
+    .wb_grant               (wb_grant),
+    .wb_wait                (wb_wait_q),
     .arb_frag_wb_valid      (arb_frag_wb_valid),
     .frag_arb_wb_ready      (frag_arb_wb_ready),
     .frag_arb_release_valid (frag_arb_release_valid),
@@ -115,12 +138,16 @@ bind cal_frag_table cal_frag_table_sva u_cal_frag_table_sva (
     .frag_cache_bypass_d    (frag_cache_bypass_d),
     .frag_cache_tag_valid_d (frag_cache_tag_valid_d),
     .decide_read_d          (decide_read_d),
-    .wb_write               (wb_write),
+    .decide_result_write_d  (decide_result_write_d),
     .park_result_read       (park_result_read),
     .decide_park_d          (decide_park_d),
     .park_full              (park_full),
     .park_used              (u_park.used_q),
     .view_lookup_read       (view_lookup_read),
-    .view_lookup_bank       (view_lookup_bank),
-    .bank_write             (u_banks.bank_write)
+    .sweep_read             (sweep_read),
+    .decide_alloc_d         (decide_update_d.valid),
+    .decide_state_write_d   (decide_state_write_d),
+    .state_fresh            (u_decide.state_fresh_q),
+    .state_forward          (u_decide.state_forward),
+    .head_load              (u_decide.head_load)
 );
