@@ -121,34 +121,16 @@ We use register files for the key and state words because their write port takes
 
 A few hazards are closed without queues:
 
-- An allocation at D writes the key of its way in the cycle of the read of a younger header. That way reads back undefined, so the allocation is registered with the result of its name compare and applied to the fresh view at S8. Later allocations patch the S8, capture and skid views as before.
+- An allocation at D writes the key of its way in the cycle of the read of a younger header. That way reads back undefined, so the allocation is registered with the result of its name compare and applied to the fresh view at S8. Allocations decided later patch the S8, capture and skid views.
 - A state written at D for the entry that is read for the next head in the same cycle is forwarded into the head state register.
 - A write-back first reads the result RAM word of its entry and is dropped unless the generation there equals its tag. It writes in a later slot, and an allocation of the entry in between sends it back to the read.
 - A first fragment with a parser exception writes its code to the result RAM at D, together with the generation of an allocation, so the write-back queue takes outer write-backs only.
 
 The sweep reads the keys of one set every 16 cycles in a cycle without a lookup, and ways allocated in its read or check cycle are skipped until the next pass. A registered hold request gives the write-back queue, the park release and the sweep their RAM slot. Parked fragments sit in a 64-slot pool with one linked list per series and leave one per cycle through a 2-entry output queue.
 
-A fragment takes one cycle at S8 and at D whatever its set, so the table keeps up with one fragment per cycle. The measured figures come from ``python3 syn/synth.py --top cal_frag_table`` with the table sources alone.
+A fragment takes one cycle at S8 and at D whatever its set, so the table keeps up with one fragment per cycle. A write-back needs two result RAM slots, one to read the generation and one to write.
 
-.. list-table::
-   :header-rows: 1
-   :widths: 40 30 30
-
-   * - Unit synthesis (slow corner)
-     - Before
-     - After
-   * - Flops outside macros
-     - BEFORE_FLOPS
-     - AFTER_FLOPS
-   * - Cells
-     - BEFORE_CELLS
-     - AFTER_CELLS
-   * - Macros
-     - BEFORE_MACROS
-     - AFTER_MACROS
-   * - Worst setup slack, data pins (ps)
-     - BEFORE_SLACK
-     - AFTER_SLACK
+With these shapes the wrappers map the table to 35 macros: 24 ``fakeregfile_64x64`` for the key RAM, 10 ``fakeregfile_128x64`` for the state RAM and one ``fakeram7_256x32`` for the result RAM. The unit is synthesized alone with ``python3 syn/synth.py --top cal_frag_table`` and a file list that adds ``cal_pkg.sv``, ``cal_sram_sp.sv`` and ``cal_regfile.sv`` to ``rtl/cal_frag.f``. Its flop count and slack are not yet recorded here.
 
 Flop budget
 -----------
