@@ -69,7 +69,93 @@ Port assertions
 Traffic model
 -------------
 
-Flows are drawn by a Zipf law and sent in on-off bursts, and the link alternates runs of back-to-back headers with idle gaps. A header repeats the previous header's flow with a fixed probability, and otherwise picks one of the flows in their on period. A flow leaves its on period after a geometric number of picks and is replaced by a new Zipf draw. The parameters were fixed before the first hit ratio was measured.
+``dv/tb/traffic/cal_traffic_pkg.sv`` contains two generators of flow sequences and one link model. The link alternates runs of back-to-back headers with idle gaps, both of geometric length, with means of 31 and 9 cycles. This is the 77.5% of cycles that 64-byte frames at 200 Gb/s take at 384 MHz. Every flow is a random 64-byte frame on port 0 (30% IPv6, 70% TCP), so the flow key is the outer 5-tuple.
+
+The parameters of both generators were fixed and committed before any hit ratio was measured on their traces, and they are never tuned on it. The document cited below is Hardware acceleration of traffic classifiers, whose Chapter 4 measures traffic locality and flow caching on four public traces.
+
+Flow trace
+~~~~~~~~~~
+
+``cal_flow_trace`` builds the trace of ``zipf_capacity``. Flows have finite lifetimes and new ones keep arriving, so the trace touches many times more flows than the cache holds.
+
+* Every new flow gets a fresh 5-tuple and a size in headers. Once it has sent them it is never seen again.
+* Three flows hold the on slots of the link at any time. A header stays on the previous header's flow with probability 0.2, and otherwise goes to one of the three slots at random.
+* A flow keeps its slot for an on period of a geometric number of headers. It then rests for an off period of a Pareto number of headers, counted in headers of the whole trace.
+* A freed slot goes to the resting flow that has been due longest, or to a new flow when no off period is over.
+* Flow sizes follow Zipf's law over flow ranks. With exponent s, a size of at least n headers has probability n^(-1/s).
+
+.. list-table::
+   :header-rows: 1
+   :widths: 24 20 56
+
+   * - Parameter
+     - Value
+     - Source
+   * - flow size law
+     - Zipf
+     - Section 4.1.1 (heavy-tailed, Zipf-distributed addresses), Section 4.2.2 (short flows dominate by count, long flows by volume)
+   * - Zipf exponent
+     - 1.0
+     - our choice, the classic law, because the document fits no exponent. It puts 80% of flows at 4 headers or fewer and 98% at 64 or fewer, inside the ranges of Figure 4.2
+   * - largest flow
+     - 1,000,000 headers
+     - longer than any trace, because Section 4.2.2 says only the sampling duration limits the longest flows
+   * - flow population
+     - a fresh 5-tuple per flow
+     - follows from the sizes. The document gives no population, and 200,000 headers touch about 19,000 flows
+   * - flows on the link at once
+     - 3
+     - Figure 4.1 (F(1) = 0.44, F(5) = 0.81). Of a grid of 2 to 4 flows, repeat chances of 0.2 to 0.4 and mean on periods of 4 to 16 headers, run on the trace statistics alone, this setting came nearest
+   * - next header from the same flow
+     - 0.2
+     - as above
+   * - mean on period
+     - 16 headers
+     - as above
+   * - off period
+     - Pareto, at least 32 headers, shape 1.5
+     - Section 4.1.1 (on-off transmission with heavy-tailed periods). The values are our choice because the document gives none. A shape of 1.5 gives a finite mean (96 headers) and an infinite variance
+
+The generator measures its own trace and the test fails when a statistic falls outside its range. The inter-arrival distance is counted in headers as in Algorithm 4.1 of Section 4.1.1: for every header except the first of its flow, the number of headers since the previous one of the same flow. F(n) is the share of these distances that are n or less.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 44 18 38
+
+   * - Statistic
+     - Range
+     - Source
+   * - F(1)
+     - 0.40 to 0.48
+     - Figure 4.1, 0.44
+   * - F(5)
+     - 0.77 to 0.85
+     - Figure 4.1, 0.81
+   * - distinct flows in a 512-header window, 90th percentile
+     - 30 to 400
+     - Figure 4.7 (30 to 200 for three traces, close to 400 for WAND)
+   * - share of flows of 64 headers or fewer
+     - 0.95 or more
+     - Section 4.2.2, Figure 4.2
+   * - share of flows of 4 headers or fewer
+     - 0.20 to 0.90
+     - Section 4.2.2, Figure 4.2 (Naples and MAWI)
+   * - share of headers in flows longer than 100 headers
+     - 0.50 or more
+     - Section 4.2.2, Figure 4.3 (most volume in flows longer than 100 packets for Naples, 10,000 for MAWI and LBNL)
+   * - distinct flows
+     - 8,192 or more
+     - four times the 2,048 cache entries
+   * - headers sent before every cache way is valid
+     - less than half
+     - so that most lookups meet a full cache
+
+The median inter-arrival distance is printed but not checked. Figure 4.1 allows a median of 2 to 5, and the trace gives 2, while Figure 4.5 shows medians of 3 to 11 for three of the traces. We follow Figure 4.1, whose CDF Section 4.4 names as the predictor of cache performance.
+
+Fixed population
+~~~~~~~~~~~~~~~~
+
+``cal_traffic`` builds the trace of ``zipf_order``. It draws flows by a Zipf law from a fixed population and sends them in on-off bursts. A header repeats the previous header's flow with a fixed probability, and otherwise picks one of the flows in their on period. A flow leaves its on period after a geometric number of picks and is replaced by a new Zipf draw. A trace of 20,000 headers touches about 315 distinct flows, far fewer than the cache entries, so its hit ratio measures cold misses and says little about replacement.
 
 .. list-table::
    :header-rows: 1
@@ -80,7 +166,7 @@ Flows are drawn by a Zipf law and sent in on-off bursts, and the link alternates
      - Source
    * - popularity law
      - Zipf
-     - Hardware acceleration of traffic classifiers, Section 4.1.1 (address distribution)
+     - Section 4.1.1 (address distribution)
    * - Zipf exponent
      - 1.0
      - our choice, the classic law, because the document names the distribution without a fitted exponent
@@ -96,11 +182,8 @@ Flows are drawn by a Zipf law and sent in on-off bursts, and the link alternates
    * - flow population
      - 8,192
      - our choice, four times the cache entries, because the document gives no population size
-   * - mean run and idle gap on the link
-     - 31 and 9 cycles
-     - 64-byte frames at 200 Gb/s occupy 77.5% of the 384 MHz cycles
 
-The Zipf test prints the resulting trace statistics beside the hit ratio: the share of headers that repeat the previous flow, the median flow inter-arrival distance (Section 4.2.2 reports medians of 3 to 11 packets for the same three traces) and the 90th percentile of distinct flows per 512 headers.
+The test prints the trace statistics beside the hit ratio: the share of headers that repeat the previous flow, the median flow inter-arrival distance and the 90th percentile of distinct flows per 512 headers. They are not checked.
 
 Tests
 -----

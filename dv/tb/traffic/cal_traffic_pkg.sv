@@ -168,4 +168,230 @@ package cal_traffic_pkg;
 
   endclass
 
+  // FLOWS WITH FINITE LIFETIMES
+  typedef struct {
+    real zipf_exponent;   // the k-th largest flow carries a share proportional to k ** -exponent
+    int  size_limit;      // largest flow, in headers
+    int  on_flows;        // flows sending at once
+    real same_flow_next;  // chance that the next header stays on the previous flow
+    real burst_mean;      // mean headers of one on period
+    int  off_min;         // shortest off period, in headers
+    real off_shape;       // Pareto shape of the off period
+    real link_on_mean;    // mean back-to-back run of headers, in cycles
+    real link_off_mean;   // mean idle gap between runs, in cycles
+  } cal_flow_trace_cfg_t;
+
+  // Values and their sources are listed in the verification notes.
+  function automatic cal_flow_trace_cfg_t cal_flow_trace_default();
+    /* verilator no_inline_task */
+    cal_flow_trace_cfg_t cfg;
+    cfg.zipf_exponent = 1.0;
+    cfg.size_limit = 1000000;
+    cfg.on_flows = 3;
+    cfg.same_flow_next = 0.2;
+    cfg.burst_mean = 16.0;
+    cfg.off_min = 32;
+    cfg.off_shape = 1.5;
+    cfg.link_on_mean = 31.0;
+    cfg.link_off_mean = 9.0;
+    return cfg;
+  endfunction
+
+  typedef struct {
+    longint due;
+    int     flow;
+  } cal_flow_return_t;
+
+  // Every flow gets a fresh identifier, so a flow that ends is never seen again. A flow sends
+  // in on periods while it holds one of the on slots, and rests off the link in between.
+  class cal_flow_trace;
+    cal_flow_trace_cfg_t cfg;
+    int                  slots         [];
+    int                  remaining     [int];
+    int                  burst_left    [int];
+    cal_flow_return_t    resting       [$];
+    int                  next_id;
+    int                  last_slot;
+    int                  last_flow;
+    int                  ended;            // flow that sent its last header, or -1
+    int                  link_left;
+
+    // Trace statistics
+    longint              headers;
+    longint              last_seen     [int];
+    int                  flow_headers  [int];
+    int                  distances     [$];
+    int                  window_flows  [$];
+    int                  window_seen   [int];
+    int                  window_fill;
+
+    function new(cal_flow_trace_cfg_t cfg);
+      this.cfg = cfg;
+      next_id = 0;
+      headers = 0;
+      window_fill = 0;
+      last_slot = -1;
+      last_flow = -1;
+      ended = -1;
+      slots = new[cfg.on_flows];
+      foreach (slots[slot]) slots[slot] = new_flow();
+      link_left = geometric(cfg.link_on_mean);
+    endfunction
+
+    // Flow size: P(size >= n) = n ** (-1 / exponent), which is Zipf's law over flow ranks.
+    function int flow_size();
+      real draw;
+      real size;
+      draw = 1.0 - uniform();
+      size = (1.0 / draw) ** cfg.zipf_exponent;
+      return size >= real'(cfg.size_limit) ? cfg.size_limit : int'($floor(size));
+    endfunction
+
+    function int burst(int flow);
+      int length;
+      length = geometric(cfg.burst_mean);
+      return length < remaining[flow] ? length : remaining[flow];
+    endfunction
+
+    function int off_period();
+      real length;
+      length = real'(cfg.off_min) * ((1.0 - uniform()) ** (-1.0 / cfg.off_shape));
+      return length >= 1.0e9 ? 1000000000 : int'($floor(length));
+    endfunction
+
+    function int new_flow();
+      int flow;
+      flow = next_id++;
+      remaining[flow] = flow_size();
+      burst_left[flow] = burst(flow);
+      return flow;
+    endfunction
+
+    // A resting flow whose off period is over takes the free slot before a new flow does.
+    function int refill();
+      cal_flow_return_t item;
+      if (resting.size() != 0 && resting[0].due <= headers) begin
+        item = resting.pop_front();
+        burst_left[item.flow] = burst(item.flow);
+        return item.flow;
+      end
+      return new_flow();
+    endfunction
+
+    function void rest(int flow);
+      cal_flow_return_t item;
+      int low;
+      int high;
+      item.due  = headers + off_period();
+      item.flow = flow;
+      low = 0;
+      high = resting.size();
+      while (low < high) begin
+        int middle;
+        middle = (low + high) / 2;
+        if (resting[middle].due <= item.due) low = middle + 1;
+        else high = middle;
+      end
+      resting.insert(low, item);
+    endfunction
+
+    function int next_flow();
+      int slot;
+      int flow;
+      if (last_slot >= 0 && slots[last_slot] == last_flow && uniform() < cfg.same_flow_next) begin
+        slot = last_slot;
+      end else begin
+        slot = $urandom_range(cfg.on_flows - 1);
+      end
+      flow = slots[slot];
+      record(flow);
+      ended = -1;
+      remaining[flow]--;
+      burst_left[flow]--;
+
+      // End of the flow or of its on period
+      if (remaining[flow] == 0) begin
+        remaining.delete(flow);
+        burst_left.delete(flow);
+        ended = flow;
+        slots[slot] = refill();
+      end else if (burst_left[flow] == 0) begin
+        rest(flow);
+        slots[slot] = refill();
+      end
+
+      last_slot = slot;
+      last_flow = flow;
+      return flow;
+    endfunction
+
+    function int next_gap();
+      if (link_left > 0) begin
+        link_left--;
+        return 0;
+      end
+      link_left = geometric(cfg.link_on_mean) - 1;
+      return geometric(cfg.link_off_mean);
+    endfunction
+
+    // STATISTICS
+    function void record(int flow);
+      if (last_seen.exists(flow)) distances.push_back(int'(headers - last_seen[flow]));
+      last_seen[flow] = headers;
+      if (flow_headers.exists(flow)) flow_headers[flow]++;
+      else flow_headers[flow] = 1;
+      window_seen[flow] = 1;
+      window_fill++;
+      if (window_fill == 512) begin
+        window_flows.push_back(window_seen.num());
+        window_seen.delete();
+        window_fill = 0;
+      end
+      headers++;
+    endfunction
+
+    // Share of inter-arrival distances of at most the given number of headers.
+    function real distance_cdf(int limit);
+      int count;
+      count = 0;
+      foreach (distances[index]) if (distances[index] <= limit) count++;
+      return distances.size() == 0 ? 0.0 : real'(count) / real'(distances.size());
+    endfunction
+
+    function int median_distance();
+      int sorted[$];
+      sorted = distances;
+      sorted.sort();
+      return sorted.size() == 0 ? 0 : sorted[sorted.size()/2];
+    endfunction
+
+    function int window_flows_p90();
+      int sorted[$];
+      sorted = window_flows;
+      sorted.sort();
+      return sorted.size() == 0 ? 0 : sorted[(sorted.size()*9)/10];
+    endfunction
+
+    function int distinct_flows();
+      return flow_headers.num();
+    endfunction
+
+    // Share of flows with at most the given number of headers in the trace.
+    function real flow_share_up_to(int limit);
+      int count;
+      count = 0;
+      foreach (flow_headers[flow]) if (flow_headers[flow] <= limit) count++;
+      return flow_headers.num() == 0 ? 0.0 : real'(count) / real'(flow_headers.num());
+    endfunction
+
+    // Share of headers that belong to flows longer than the given number of headers.
+    function real header_share_above(int limit);
+      longint count;
+      count = 0;
+      foreach (flow_headers[flow]) if (flow_headers[flow] > limit) count += flow_headers[flow];
+      return headers == 0 ? 0.0 : real'(count) / real'(headers);
+    endfunction
+
+  endclass
+
 endpackage
