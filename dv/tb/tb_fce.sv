@@ -592,6 +592,7 @@ module tb_fce;
   `include "tests/cal_test_common.svh"
   `include "tests/cal_test_line_rate.svh"
   `include "tests/cal_test_zipf_order.svh"
+  `include "tests/cal_test_zipf_capacity.svh"
   `include "tests/cal_test_set_conflict.svh"
   `include "tests/cal_test_profiles.svh"
   `include "tests/cal_test_malformed.svh"
@@ -629,6 +630,7 @@ module tb_fce;
     case (test_name)
       "line_rate": test_line_rate();
       "zipf_order": test_zipf_order();
+      "zipf_capacity": test_zipf_capacity();
       "set_conflict": test_set_conflict();
       "profiles": test_profiles();
       "malformed": test_malformed();
