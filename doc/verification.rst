@@ -102,7 +102,7 @@ Flow trace
      - longer than any trace, because Section 4.2.2 says only the sampling duration limits the longest flows
    * - flow population
      - a fresh 5-tuple per flow
-     - follows from the sizes. The document gives no population, and 200,000 headers touch about 19,000 flows
+     - follows from the sizes. The document gives no population, and the 200,000 headers of the test touch 22,809 flows
    * - flows on the link at once
      - 3
      - Figure 4.1 (F(1) = 0.44, F(5) = 0.81). Of a grid of 2 to 4 flows, repeat chances of 0.2 to 0.4 and mean on periods of 4 to 16 headers, run on the trace statistics alone, this setting came nearest
@@ -151,6 +151,52 @@ The generator measures its own trace and the test fails when a statistic falls o
      - so that most lookups meet a full cache
 
 The median inter-arrival distance is printed but not checked. Figure 4.1 allows a median of 2 to 5, and the trace gives 2, while Figure 4.5 shows medians of 3 to 11 for three of the traces. We follow Figure 4.1, whose CDF Section 4.4 names as the predictor of cache performance.
+
+Results on the flow trace
+~~~~~~~~~~~~~~~~~~~~~~~~~
+
+The full trace of 200,000 headers runs in about 55 seconds, so CI runs it as ``fce_zipf_capacity`` in ``make test`` and no shorter trace or separate target is needed. The figures below come from that line of ``dv/tests.list`` (seed 32).
+
+.. list-table::
+   :header-rows: 1
+   :widths: 60 40
+
+   * - Figure
+     - Value
+   * - distinct flows
+     - 22,809
+   * - headers sent when every cache way was valid
+     - 49,856
+   * - hit ratio, whole trace
+     - 0.8859 (target 0.90, missed)
+   * - hit ratio after the cache filled
+     - 0.8888 over 150,144 lookups
+   * - misses and searches
+     - 22,813
+   * - evictions
+     - 20,765
+   * - merges
+     - 51,172
+   * - probes per search
+     - 13.46
+   * - input stall cycles
+     - 113,003
+   * - F(1) and F(5)
+     - 0.438 and 0.801
+   * - distinct flows per 512 headers, 90th percentile
+     - 98
+   * - flows of 4 and of 64 headers or fewer
+     - 0.801 and 0.986
+   * - headers in flows longer than 100 headers
+     - 0.511
+   * - median inter-arrival distance
+     - 2 headers
+
+Results, per-flow order and the HIT, MISS, FILL, EVICT and SEARCH counts equal the model at the fill point and at the end, and every trace statistic is inside its range. The test fails only on the hit ratio, and it is listed in ``dv/known_failures.txt``.
+
+The misses exceed the distinct flows by 4, so nearly every miss is the first header of a new flow. No cache can do better than 1 - 22,809 / 200,000 = 0.886 on this trace, and the cache reaches it. Replacement and size are therefore not what limits the hit ratio. The limit is the share of headers that open a flow (11.4%), which follows from the flow-size law of Figure 4.2, where most flows are short. The trace is not changed to meet the target.
+
+The input stalls come from the miss path. At 77.5% load the trace asks for a rule search on about one cycle in eleven, and each search takes 13.46 probes on average.
 
 Fixed population
 ~~~~~~~~~~~~~~~~
@@ -203,6 +249,9 @@ Every test runs ``tb_fce`` with a fixed seed from ``dv/tests.list``, from random
    * - ``zipf_order``
      - Zipf traffic on a cold cache, 256 rules over 16 masks, ``res_ready`` high 85% of cycles. Per-flow order, results, HIT, MISS, FILL, EVICT and SEARCH equal to the model, MERGE at most HIT, PROBE at most 16 per search, hit ratio at least 90%.
      - ``hit_ratio``, ``probes_per_search``, ``input_stall_cycles``, ``merges``, trace statistics
+   * - ``zipf_capacity``
+     - The flow trace of the traffic model, 200,000 headers on a cold cache, 256 rules over 16 masks, ``res_ready`` high 85% of cycles. The engine is drained once, when every way of the model's cache has become valid, to split the counts there. Per-flow order, results, HIT, MISS, FILL, EVICT and SEARCH equal to the model at the fill point and at the end, MERGE at most HIT, PROBE at most 16 per search, trace statistics inside their ranges, hit ratio at least 90%.
+     - ``hit_ratio``, ``hit_ratio_after_fill``, ``evictions``, ``merges``, ``searches``, ``probes_per_search``, ``input_stall_cycles``, trace statistics
    * - ``set_conflict``
      - Twelve flows of one set sent back to back on a cold cache and then mixed (R3); four flows filling one set with the result port held, then a fifth flow and a repeat (four pending fills); one flow resent at gaps of 0 to 19 cycles around its fill under random backpressure (R6); a new cache hash key, refused while enabled and taken while disabled and empty, then traffic on the new set index. Counts exact after each part (R5).
      -
@@ -270,6 +319,9 @@ Every test in ``dv/tests.list`` was run by ``.ci/run`` (``make lint test elab``)
    * - probes per search
      - 14.24
      - ``zipf_order``
+   * - hit ratio, flow trace of 22,809 flows, 200,000 headers
+     - 0.8859, target of 0.90 missed
+     - ``zipf_capacity``
    * - input stall cycles, Zipf trace with 85% result readiness
      - 2,408 of 20,000 headers
      - ``zipf_order``
@@ -282,6 +334,8 @@ Every test in ``dv/tests.list`` was run by ``.ci/run`` (``make lint test elab``)
    * - init sweep
      - 4,101 cycles, polled
      - every test
+
+``zipf_capacity`` was added after that run. It was run on its own with the arguments of its ``dv/tests.list`` line and fails on its hit ratio only, as a known failure.
 
 The trace statistics of the Zipf run were a repeat share of 0.452, a median flow inter-arrival distance of 9 headers and 92 distinct flows per 512 headers at the 90th percentile, inside the ranges the reference reports. Note that the 20,000 headers touch only 315 distinct flows, far fewer than the 2,048 cache entries, so the hit ratio is set by cold misses and this trace causes few evictions. Evictions and full sets are exercised by ``set_conflict``.
 
