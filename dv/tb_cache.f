@@ -11,4 +11,6 @@ dv/sva/cal_cache_scrub_sva.sv
 dv/sva/cal_cache_maint_sva.sv
 dv/sva/cal_flow_cache_sva.sv
 dv/sva/cal_result_arb_sva.sv
+dv/sva/cal_cache_state_ref_sva.sv
+dv/sva/cal_result_arb_count_sva.sv
 dv/unit/cache/tb_cache.sv

@@ -16,4 +16,5 @@ dv/sva/cal_search_groups_sva.sv
 dv/sva/cal_search_probe_sva.sv
 dv/sva/cal_rule_search_sva.sv
 dv/sva/cal_update_ctrl_sva.sv
+dv/sva/cal_update_ctrl_progress_sva.sv
 dv/unit/search/tb_search.sv
