@@ -51,7 +51,7 @@ define check
 
 endef
 
-.PHONY: all lint test elab model synth clean FORCE
+.PHONY: all lint test elab model synth coverage clean FORCE
 
 all: lint test elab
 
@@ -89,7 +89,16 @@ model:
 synth:
 	FLOW_HOME=$(FLOW_HOME) $(PYTHON) syn/synth.py --top $(SYN_TOP) --work $(SYN_DIR)
 
+# The regression under line, branch and functional coverage, in its own build folder
+COVERAGE_JOBS ?= 3
+COVERAGE_FLAGS ?=
+
+coverage:
+	$(PYTHON) dv/scripts/run_coverage.py --jobs $(COVERAGE_JOBS) $(COVERAGE_FLAGS) \
+	  $(if $(TESTS),--filter '$(TESTS)')
+
 clean:
 	rm -rf $(BUILD)
 
 include dv/mutants/Makefile.inc
+include dv/formal/Makefile.inc

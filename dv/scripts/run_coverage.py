@@ -1,0 +1,253 @@
+#!/usr/bin/env python3
+
+import argparse
+import concurrent.futures
+import re
+import subprocess
+import sys
+import time
+from collections import defaultdict
+from pathlib import Path
+
+sys.path.insert(0, str(Path(__file__).resolve().parent))
+import run_tests  # noqa: E402
+
+ROOT = run_tests.ROOT
+WORK = ROOT / "build" / "coverage"
+TARGET = 90.0
+# The instrumented top level takes far too long to compile at the default -Os, so coverage
+# builds use -O1 and the slow paths -O0.
+SIM_FLAGS = ["--binary", "--timing", "--assert", "-Wno-fatal", "--x-assign", "unique",
+             "--x-initial", "unique", "--coverage-line", "--coverage-user",
+             "-MAKEFLAGS", "OPT_FAST=-O1 OPT_SLOW=-O0 OPT_GLOBAL=-O1"]
+
+# Functional cover points are added to the benches that hold the engine.
+COVER_SOURCES = {"tb_fce": ["dv/sva/cal_fce_cover.sv"]}
+
+# RTL files by unit of cal_fce
+UNITS = [
+    ("parser", r"cal_parser"),
+    ("hash", r"cal_hash"),
+    ("flow_cache", r"cal_(flow_cache|cache_)"),
+    ("miss_tracker", r"cal_(miss_tracker|tracker_)"),
+    ("rule_search", r"cal_(rule_search|search_)"),
+    ("update_ctrl", r"cal_update_"),
+    ("frag_table", r"cal_frag_"),
+    ("regs", r"cal_regs\."),
+    ("result_arb", r"cal_result_arb"),
+    ("top", r"cal_fce\."),
+    ("wrappers", r"cal_(sram_sp|regfile|rst_sync)\."),
+    ("packages", r"cal_pkg\."),
+]
+
+BRANCH_KINDS = {"if", "else", "elsif", "case", "default"}
+
+
+def unit_of(path):
+    name = Path(path).name
+    if not path.startswith("rtl/"):
+        return None
+    for unit, pattern in UNITS:
+        if re.match(pattern, name):
+            return unit
+    return None
+
+
+def build(tb, jobs, toggle, log_dir):
+    extra = COVER_SOURCES.get(tb.split("/")[-1], [])
+    flags = SIM_FLAGS + (["--coverage-toggle"] if toggle else [])
+    mdir = WORK / "sim" / tb
+    mdir.mkdir(parents=True, exist_ok=True)
+    command = (["verilator"] + flags + ["-j", str(jobs), "-f", f"dv/{tb}.f"] + extra
+               + ["--Mdir", str(mdir), "-o", "sim"])
+    log = log_dir / ("build-" + tb.replace("/", "-") + ".log")
+    with log.open("w") as handle:
+        status = subprocess.run(command, cwd=ROOT, stdout=handle, stderr=subprocess.STDOUT)
+    if status.returncode != 0:
+        return f"build failed, see {log.relative_to(ROOT)}"
+    return None
+
+
+def run(test, timeout, log_dir):
+    name, tb, plusargs = test[0], test[1], test[2:]
+    arguments = [str(WORK / "sim" / tb / "sim"), "+verilator+rand+reset+2",
+                 f"+verilator+coverage+file+{WORK / 'data' / (name + '.dat')}"]
+    if not any(arg.startswith("+verilator+seed+") for arg in plusargs):
+        arguments.append("+verilator+seed+1")
+    arguments += plusargs
+    log = log_dir / f"{name}.log"
+    start = time.monotonic()
+    with log.open("w") as handle:
+        try:
+            code = subprocess.run(arguments, cwd=ROOT, stdout=handle, stderr=subprocess.STDOUT,
+                                  timeout=timeout).returncode
+        except subprocess.TimeoutExpired:
+            return False, f"timeout after {timeout} s"
+    text = log.read_text(errors="replace")
+    match = run_tests.RESULT_PASS.search(text)
+    if code != 0 or run_tests.ERROR_LINE.search(text) or not match or int(match.group(1)) == 0:
+        return False, f"failed, log {log.relative_to(ROOT)}"
+    return True, f"{time.monotonic() - start:.1f} s"
+
+
+# DATA FILE
+POINT = re.compile(r"^C '(.*)' (\d+)\s*$")
+
+
+def read_points(path):
+    points = {}
+    for line in path.read_text(errors="replace").splitlines():
+        match = POINT.match(line)
+        if not match:
+            continue
+        fields = {}
+        for item in match.group(1).split("\x01")[1:]:
+            key, _, value = item.partition("\x02")
+            fields[key] = value
+        points[match.group(1)] = (fields, int(match.group(2)))
+    return points
+
+
+def span_lines(text):
+    lines = set()
+    for part in filter(None, text.split(",")):
+        low, _, high = part.partition("-")
+        lines.update(range(int(low), int(high or low) + 1))
+    return lines
+
+
+def percent(hit, total):
+    return 100.0 * hit / total if total else 100.0
+
+
+def report(points, unreachable, out):
+    # Instances of one module are merged, a point counts as hit in any of them.
+    lines = defaultdict(lambda: defaultdict(int))
+    branches = defaultdict(lambda: defaultdict(int))
+    blocks = defaultdict(lambda: defaultdict(int))
+    bins = {}
+    for fields, count in points.values():
+        kind = fields.get("t")
+        path = fields.get("f", "")
+        if kind in ("user", "covergroup"):
+            name = fields.get("h", "")
+            bins[name] = bins.get(name, 0) + count
+            continue
+        unit = unit_of(path)
+        if unit is None:
+            continue
+        spans = span_lines(fields.get("S", fields.get("l", "")))
+        if kind == "line":
+            for number in spans:
+                lines[unit][(path, number)] += count
+            key = (path, fields.get("S", fields.get("l")))
+            blocks[unit][key] += count
+        if kind == "branch" or (kind == "line" and fields.get("o") in BRANCH_KINDS):
+            branches[unit][(path, fields.get("l"), fields.get("n"), fields.get("o"))] += count
+
+    failed = False
+    print("Unit lines and branches, target {:.0f}%".format(TARGET), file=out)
+    for unit, _ in UNITS:
+        if unit not in lines:
+            continue
+        line_hit = sum(1 for count in lines[unit].values() if count)
+        branch_hit = sum(1 for count in branches[unit].values() if count)
+        line_pct = percent(line_hit, len(lines[unit]))
+        branch_pct = percent(branch_hit, len(branches[unit]))
+        status = "PASS" if line_pct >= TARGET and branch_pct >= TARGET else "FAIL"
+        failed |= status == "FAIL"
+        print(f"{status} coverage-{unit} lines {line_pct:.1f}% ({line_hit}/{len(lines[unit])})"
+              f" branches {branch_pct:.1f}% ({branch_hit}/{len(branches[unit])})", file=out)
+
+    print("\nLargest uncovered blocks per unit", file=out)
+    for unit, _ in UNITS:
+        missed = [(len(span_lines(span)), path, span) for (path, span), count
+                  in blocks[unit].items() if count == 0]
+        for size, path, span in sorted(missed, key=lambda item: (-item[0], item[1]))[:5]:
+            print(f"UNCOVERED {unit} {path}:{span} ({size} lines)", file=out)
+
+    print("\nCover points", file=out)
+    for name in sorted(bins):
+        short = re.sub(r"^.*?u_cal_fce_cover\.", "", name)
+        if bins[name]:
+            print(f"HIT {short} {bins[name]}", file=out)
+        elif short in unreachable:
+            print(f"UNREACHABLE {short}: {unreachable[short]}", file=out)
+        else:
+            failed = True
+            print(f"MISS {short}", file=out)
+    seen = {re.sub(r"^.*?u_cal_fce_cover\.", "", name) for name in bins}
+    for short in sorted(set(unreachable) - seen):
+        print(f"UNREACHABLE {short}: {unreachable[short]}", file=out)
+    return failed
+
+
+def main():
+    parser = argparse.ArgumentParser(description="Run dv/tests.list with coverage and report it.")
+    parser.add_argument("--jobs", type=int, default=3)
+    parser.add_argument("--timeout", type=float, default=900.0)
+    parser.add_argument("--filter", default="")
+    parser.add_argument("--toggle", action="store_true", help="add toggle coverage")
+    parser.add_argument("--report-only", action="store_true", help="merge and report only")
+    options = parser.parse_args()
+
+    log_dir = WORK / "log"
+    data_dir = WORK / "data"
+    merged = WORK / "merged.dat"
+    start = time.monotonic()
+    ok = True
+    if not options.report_only:
+        log_dir.mkdir(parents=True, exist_ok=True)
+        data_dir.mkdir(parents=True, exist_ok=True)
+        for stale in data_dir.glob("*.dat"):
+            stale.unlink()
+        tests = run_tests.read_table(ROOT / "dv" / "tests.list", 2)
+        if options.filter:
+            tests = [test for test in tests if re.search(options.filter, test[0])]
+        known = {row[0] for row in run_tests.read_table(ROOT / "dv" / "known_failures.txt", 1)}
+
+        # Benches are built one at a time, each with every job.
+        benches = sorted({test[1] for test in tests})
+        errors = {tb: build(tb, options.jobs, options.toggle, log_dir) for tb in benches}
+        build_time = time.monotonic() - start
+        print(f"MEASURE coverage_build_seconds {build_time:.0f}")
+
+        def execute(test):
+            if errors[test[1]]:
+                return False, errors[test[1]]
+            return run(test, options.timeout, log_dir)
+
+        with concurrent.futures.ThreadPoolExecutor(max_workers=options.jobs) as pool:
+            outcomes = list(pool.map(execute, tests))
+        for test, (passed, detail) in zip(tests, outcomes):
+            if passed:
+                print(f"PASS {test[0]} {detail}")
+            elif test[0] in known:
+                print(f"KNOWN {test[0]} {detail}")
+            else:
+                ok = False
+                print(f"FAIL {test[0]} {detail}")
+        print(f"MEASURE coverage_run_seconds {time.monotonic() - start - build_time:.0f}")
+
+        inputs = sorted(str(path) for path in data_dir.glob("*.dat"))
+        if not inputs:
+            print("FAIL coverage, no coverage data written")
+            return 1
+        subprocess.run(["verilator_coverage", "--write", str(merged)] + inputs, check=True,
+                       cwd=ROOT, stdout=subprocess.DEVNULL)
+
+    if not merged.exists():
+        print(f"FAIL coverage, {merged.relative_to(ROOT)} is missing")
+        return 1
+    unreachable = {row[0]: " ".join(row[1:])
+                   for row in run_tests.read_table(ROOT / "dv" / "cover_unreachable.txt", 1)}
+    report_path = WORK / "report.txt"
+    with report_path.open("w") as out:
+        failed = report(read_points(merged), unreachable, out)
+    print(report_path.read_text(), end="")
+    print(f"MEASURE coverage_total_seconds {time.monotonic() - start:.0f}")
+    return 1 if failed or not ok else 0
+
+
+if __name__ == "__main__":
+    sys.exit(main())

@@ -1,0 +1,220 @@
+// Functional cover points of the engine, read from the coverage data file.
+module cal_fce_cover
+  import cal_pkg::*;
+  import cal_cache_pkg::*;
+(
+    input logic                                    clk,
+    input logic                                    rst_n,
+    input logic                                    rst_sync_n,
+    input logic                                    hdr_valid,
+    input logic                                    hdr_ready,
+    input logic          [      PORT_WIDTH-1:0]    hdr_port,
+    input logic                                    res_valid,
+    input logic                                    res_ready,
+    input logic          [       EXC_WIDTH-1:0]    res_exception,
+    input logic                                    psel,
+    input logic                                    penable,
+    input logic                                    pwrite,
+    input logic                                    pready,
+    input logic                                    pslverr,
+    input cal_cfg_t                                cfg,
+    input cal_events_t                             events,
+    input logic                                    parser_valid_s7,
+    input cal_parse_t                              parser_result_s7,
+    input logic                                    regs_update_cmd_valid,
+    input cal_rule_cmd_t                           regs_update_cmd,
+    input logic                                    update_regs_done,
+    input cal_status_e                             update_regs_status,
+    input logic                                    update_busy,
+    input logic                                    update_cache_scrub_start,
+    input logic                                    cache_update_scrub_done,
+    input logic                                    hash_regs_error,
+    input logic                                    regs_hash_sel,
+    input logic                                    search_init_done,
+    input logic                                    tracker_cache_entry_avail,
+    input logic          [     POOL_ID_WIDTH:0]    tracker_cache_pool_free,
+    input logic                                    fill_drop,
+    input cal_way_state_e [     CACHE_WAYS-1:0]    head_ways,
+    input logic                                    install_force_next,
+    input logic                                    fill_force_next
+);
+
+  logic accept;
+  logic transfer;
+  logic result_held_q;  // result port blocked since before the update point
+  logic delete_open_q;  // a delete is in flight
+  logic [RULE_INDEX_WIDTH-1:0] delete_index_q;
+  logic reset_late_q;
+  logic rst_n_late_q;
+  logic hdr_valid_late_q;
+  logic res_blocked_late_q;
+  logic update_busy_late_q;
+
+  assign accept   = hdr_valid && hdr_ready;
+  assign transfer = res_valid && res_ready;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      result_held_q  <= 1'b0;
+      delete_open_q  <= 1'b0;
+      delete_index_q <= '0;
+    end else begin
+      if (update_cache_scrub_start && res_valid && !res_ready) begin
+        result_held_q <= 1'b1;
+      end else if (res_ready || !update_busy) begin
+        result_held_q <= 1'b0;
+      end
+      if (update_cache_scrub_start && (regs_update_cmd.cmd == CMD_DELETE)) begin
+        delete_open_q <= 1'b1;
+      end else if (!update_busy) begin
+        delete_open_q <= 1'b0;
+      end
+      if (regs_update_cmd_valid && (regs_update_cmd.cmd == CMD_DELETE)) begin
+        delete_index_q <= regs_update_cmd.index;
+      end
+    end
+  end
+
+  // The raw reset is sampled without a reset of its own to see it fall and rise.
+  always_ff @(posedge clk) begin
+    rst_n_late_q       <= rst_n;
+    hdr_valid_late_q   <= hdr_valid;
+    res_blocked_late_q <= res_valid && !res_ready;
+    update_busy_late_q <= update_busy;
+    reset_late_q       <= rst_sync_n;
+  end
+
+  // PORTS
+  result_stalled :
+  cover property (@(posedge clk) disable iff (!rst_n) res_valid && !res_ready);
+  header_stalled :
+  cover property (@(posedge clk) disable iff (!rst_n) hdr_valid && !hdr_ready);
+  apb_wait_state :
+  cover property (@(posedge clk) disable iff (!rst_n) psel && penable && !pready);
+  apb_error :
+  cover property (@(posedge clk) disable iff (!rst_n) psel && penable && pready && pslverr);
+  apb_first_cycle_after_reset :
+  cover property (@(posedge clk) rst_sync_n && !reset_late_q && psel && penable && pready);
+
+  // Every exception code at the result port
+  for (genvar code = 0; code <= int'(EXC_FRAG_TIMEOUT); code++) begin : g_exception
+    exception_at_port :
+    cover property (@(posedge clk) disable iff (!rst_n) transfer
+        && (res_exception == EXC_WIDTH'(code)));
+  end
+
+  // Every key profile with every RSS field set, at acceptance
+  for (genvar profile = 0; profile < 4; profile++) begin : g_profile
+    for (genvar field = 0; field < $bits(cal_rss_set_t); field++) begin : g_rss_field
+      profile_rss_field :
+      cover property (@(posedge clk) disable iff (!rst_n) accept
+          && (cfg.port_cfg[hdr_port].profile == cal_profile_e'(profile))
+          && cfg.port_cfg[hdr_port].rss_set[field]);
+    end
+  end
+
+  // Frame kinds under every profile, at the parser output
+  for (genvar profile = 0; profile < 4; profile++) begin : g_frame
+    vxlan :
+    cover property (@(posedge clk) disable iff (!rst_n) parser_valid_s7
+        && (parser_result_s7.key.meta.profile == cal_profile_e'(profile))
+        && (parser_result_s7.key.meta.tunnel_type == TUNNEL_VXLAN));
+    nvgre :
+    cover property (@(posedge clk) disable iff (!rst_n) parser_valid_s7
+        && (parser_result_s7.key.meta.profile == cal_profile_e'(profile))
+        && (parser_result_s7.key.meta.tunnel_type == TUNNEL_NVGRE));
+    ipv6 :
+    cover property (@(posedge clk) disable iff (!rst_n) parser_valid_s7
+        && (parser_result_s7.key.meta.profile == cal_profile_e'(profile))
+        && (parser_result_s7.key.meta.l3_type == L3_IPV6));
+    non_ip :
+    cover property (@(posedge clk) disable iff (!rst_n) parser_valid_s7
+        && (parser_result_s7.key.meta.profile == cal_profile_e'(profile))
+        && (parser_result_s7.key.meta.l3_type == L3_NONE)
+        && (parser_result_s7.exception == EXC_NONE));
+  end
+
+  // CACHE AND MISS TRACKER
+  eviction :
+  cover property (@(posedge clk) disable iff (!rst_n) events.evict);
+  merge :
+  cover property (@(posedge clk) disable iff (!rst_n) events.merge);
+  set_all_ways_pending :
+  cover property (@(posedge clk) disable iff (!rst_n) head_ways == {CACHE_WAYS{WAY_PENDING}});
+  stale_fill_dropped :
+  cover property (@(posedge clk) disable iff (!rst_n) fill_drop);
+  tracker_full :
+  cover property (@(posedge clk) disable iff (!rst_n) !tracker_cache_entry_avail);
+  merge_pool_full :
+  cover property (@(posedge clk) disable iff (!rst_n) tracker_cache_pool_free == '0);
+  forced_install_slot :
+  cover property (@(posedge clk) disable iff (!rst_n) install_force_next);
+  forced_fill_slot :
+  cover property (@(posedge clk) disable iff (!rst_n) fill_force_next);
+
+  // RULE UPDATES
+  command_busy_init :
+  cover property (@(posedge clk) disable iff (!rst_n) update_regs_done
+      && (update_regs_status == STATUS_BUSY) && !search_init_done);
+  command_busy_update :
+  cover property (@(posedge clk) disable iff (!rst_n) update_regs_done
+      && (update_regs_status == STATUS_BUSY) && update_busy);
+  command_table_full :
+  cover property (@(posedge clk) disable iff (!rst_n) update_regs_done
+      && (update_regs_status == STATUS_TABLE_FULL));
+  result_held_across_update :
+  cover property (@(posedge clk) disable iff (!rst_n) result_held_q && update_busy_late_q
+      && !update_busy);
+  deleted_index_reused_in_scrub :
+  cover property (@(posedge clk) disable iff (!rst_n) regs_update_cmd_valid
+      && (regs_update_cmd.cmd == CMD_INSERT) && (regs_update_cmd.index == delete_index_q)
+      && delete_open_q && !cache_update_scrub_done);
+  rss_shadow_write_refused :
+  cover property (@(posedge clk) disable iff (!rst_n) regs_hash_sel && pwrite && hash_regs_error);
+
+  // RESET
+  reset_in_traffic :
+  cover property (@(posedge clk) !rst_n && rst_n_late_q && hdr_valid_late_q);
+  reset_with_result_held :
+  cover property (@(posedge clk) !rst_n && rst_n_late_q && res_blocked_late_q);
+  reset_in_update :
+  cover property (@(posedge clk) !rst_n && rst_n_late_q && update_busy_late_q);
+
+endmodule
+
+bind cal_fce cal_fce_cover u_cal_fce_cover (
+    .clk                      (clk),
+    .rst_n                    (rst_n),
+    .rst_sync_n               (rst_sync_n),
+    .hdr_valid                (hdr_valid),
+    .hdr_ready                (hdr_ready),
+    .hdr_port                 (hdr_port),
+    .res_valid                (res_valid),
+    .res_ready                (res_ready),
+    .res_exception            (res_exception),
+    .psel                     (psel),
+    .penable                  (penable),
+    .pwrite                   (pwrite),
+    .pready                   (pready),
+    .pslverr                  (pslverr),
+    .cfg                      (cfg),
+    .events                   (events),
+    .parser_valid_s7          (parser_valid_s7),
+    .parser_result_s7         (parser_result_s7),
+    .regs_update_cmd_valid    (regs_update_cmd_valid),
+    .regs_update_cmd          (regs_update_cmd),
+    .update_regs_done         (update_regs_done),
+    .update_regs_status       (update_regs_status),
+    .update_busy              (update_busy),
+    .update_cache_scrub_start (update_cache_scrub_start),
+    .cache_update_scrub_done  (cache_update_scrub_done),
+    .hash_regs_error          (hash_regs_error),
+    .regs_hash_sel            (regs_hash_sel),
+    .search_init_done         (search_init_done),
+    .tracker_cache_entry_avail(tracker_cache_entry_avail),
+    .tracker_cache_pool_free  (tracker_cache_pool_free),
+    .fill_drop                (u_flow_cache.fill_drop),
+    .head_ways                (u_flow_cache.state_ways_next),
+    .install_force_next       (u_flow_cache.u_maint.install_force_next),
+    .fill_force_next          (u_flow_cache.u_maint.fill_force_next)
+);
