@@ -151,17 +151,107 @@ Every test runs ``tb_fce`` with a fixed seed from ``dv/tests.list``, from random
 Cover points
 ------------
 
-The following events are required by the plan. Those marked SVA are cover properties in ``cal_fce_sva``, the others are counted by the tests and printed.
+The cover points are cover properties in ``cal_fce_cover`` (``dv/sva/cal_fce_cover.sv``), bound to ``cal_fce`` and compiled into ``tb_fce`` by ``make coverage`` only. Their counts are read from the merged coverage data file, never from a test's own output. The four cover properties of ``cal_fce_sva`` are also reported.
 
-* result port stalled with a result waiting (SVA), header port stalled (SVA), APB wait states (SVA), APB error response (SVA);
-* evictions, and a miss whose victim is pending (``set_conflict``);
-* merges (``zipf_order``, ``set_conflict``);
-* every parser exception code 1 to 5, on each profile (``malformed``);
-* each profile with VxLAN, NVGRE, IPv6 and non-IP frames, with the configuration changing between headers (``profiles``);
-* a refused RSS shadow write after a commit (``profiles``);
-* a refused command with BUSY during the init sweep or an update (``reset``, ``rule_update_hitless``);
-* a full rule store with churn (``capacity``);
-* reset during traffic, during a held result port and during an update (``reset``).
+.. list-table::
+   :header-rows: 1
+   :widths: 34 66
+
+   * - Cover point
+     - Event
+   * - ``result_stalled``, ``header_stalled``
+     - a port holds a transfer while the other side is not ready
+   * - ``apb_wait_state``, ``apb_error``
+     - an access phase without ``pready``, and one that completes with ``pslverr``
+   * - ``apb_first_cycle_after_reset``
+     - an access that completes in the first cycle after the synchronized reset ends
+   * - ``g_exception[c].exception_at_port``
+     - a result with exception code ``c`` transferred, for every code 0 to 10
+   * - ``g_profile[p].g_rss_field[f].profile_rss_field``
+     - a header accepted on a port with key profile ``p`` and RSS field ``f`` set, for all 4 profiles and 5 fields
+   * - ``g_frame[p].vxlan``, ``nvgre``, ``ipv6``, ``non_ip``
+     - a parsed frame of that kind under key profile ``p``
+   * - ``eviction``, ``merge``
+     - the event counters' eviction and merge pulses
+   * - ``set_all_ways_pending``
+     - a header reaches D with all four ways of its set pending (corner case 2 of the requirements)
+   * - ``stale_fill_dropped``
+     - a fill found stale by the update check is dropped instead of installed (corner case 1)
+   * - ``deleted_index_reused_in_scrub``
+     - an insert of the index of a delete in flight is offered while the scrub runs (corner case 3)
+   * - ``tracker_full``, ``merge_pool_full``
+     - no free miss tracker entry, and no free merge pool slot
+   * - ``forced_install_slot``, ``forced_fill_slot``
+     - an install or a fill waited long enough to force a slot in the pipeline
+   * - ``command_busy_init``, ``command_busy_update``, ``command_table_full``
+     - a rule command answered BUSY during the init sweep or an update, and TABLE_FULL
+   * - ``result_held_across_update``
+     - the result port is held from before an update point until that update commits
+   * - ``rss_shadow_write_refused``
+     - an RSS key or table write refused with ``pslverr``
+   * - ``reset_in_traffic``, ``reset_with_result_held``, ``reset_in_update``
+     - reset asserted with a header offered, with a result held, and during an update
+
+Three groups cannot be hit until the fragment table is connected in ``cal_fce``: exception codes 6 to 10 at the port, a forced fragment slot, and a parked series that times out while its first fragment is still in the miss tracker (corner case 4). They are listed in ``dv/cover_unreachable.txt`` and reported as UNREACHABLE.
+
+Formal proofs
+-------------
+
+``make formal`` runs SymbiYosys on the small control units. Each proof reads the RTL unchanged with ``read_slang`` and binds a harness from ``dv/formal/`` into the unit. The harness restricts the inputs to what the neighbouring units do, keeps a small reference where a property needs one, and states every property as an immediate assertion. A watched requester, entry, handle or drain cycle is an undriven net in the harness, which the proof script turns into an arbitrary constant. Reset is asserted in the first cycle only, except in the APB proof, where it may assert in any cycle.
+
+The same properties are written as concurrent assertions in bound checkers, so every test of ``dv/tests.list`` also runs them (the checker for all requesters, entries and sets, where the proof watches one).
+
+.. list-table::
+   :header-rows: 1
+   :widths: 18 34 24 24
+
+   * - Proof
+     - Properties
+     - Size and method
+     - Checker
+   * - ``tracker_arbiter``
+     - one grant among the requests, index matches the grant, and a request held high is granted before more than WIDTH-1 other grants
+     - WIDTH 4 and 8, PDR (unbounded)
+     - ``cal_tracker_arbiter_sva``
+   * - ``tracker_pool``
+     - the offered slot is free, free count plus used slots plus a release in flight equals 64, stored links match the appends
+     - full size (64 slots), k-induction depth 2
+     - ``cal_tracker_pool_sva``
+   * - ``miss_tracker``
+     - no slot lost or taken twice, each chain count equals the slots appended to the entry and not released, head and tail are the oldest and newest of them, a chain releases in append order, and the release FIFO keeps count and order
+     - full RTL with the flow cache restricted to entries 0 to 3 and slots 0 to 7, BMC depth 16
+     - ``cal_miss_tracker_order_sva``
+   * - ``cache_state``
+     - way state and pseudo-LRU of one set follow the update rules (flush, then install, then fill or drop, then scrub of valid ways), and no way takes the unused encoding
+     - full size, sets 0, 257 and 511, k-induction depth 2
+     - ``cal_cache_state_ref_sva``
+   * - ``update_ctrl``
+     - from any reachable state, once commands stop and the engine has drained, the controller is back in ``StateIdle`` within 64 cycles
+     - full size with the relocation search cut, PDR (unbounded)
+     - ``cal_update_ctrl_progress_sva``
+   * - ``result_arb``
+     - a result that enters from the pipeline or the tracker is held exactly once until the port transfers it, FIFO count and pointers agree
+     - full size (4-entry FIFO), k-induction depth 3
+     - ``cal_result_arb_count_sva``
+   * - ``regs``
+     - ``pready`` low in reset, every access other than ``RULE_CMD`` completes in its first access cycle (also right after reset), ``pslverr`` only when completing, a command passed on once, completed only with its answer and with ``pslverr`` when it failed, carrying the staged fields
+     - full size, k-induction depth 6
+     - ``cal_regs_apb_sva``
+
+Notes on the proofs:
+
+* The tracker sizes are package constants, so the miss tracker proof keeps the full RTL and limits the environment instead. Entries and slots are offered lowest first, so allocating only while entry 3 or lower is offered and appending only while slot 7 or lower is offered keeps the proof to those entries and slots.
+* The watched set of ``cache_state`` is a parameter, because a symbolic set index keeps all 512 sets in the cone and the induction did not finish. The pending way count is global and has no proof.
+* In the ``update_ctrl`` proof, the relocation search (``cal_update_reloc``) is cut and its outputs are free, except that it is assumed to finish its reads within eight cycles and to plan at most two moves. The same proof on the full model (task ``full``) did not finish within 15 minutes and is not part of the target.
+* ``result_arb`` and ``regs`` are proved against their ports as they are on the main branch.
+* The round-robin picks inside ``cal_search_probe`` are functions of that module and have no proof.
+
+Coverage
+--------
+
+``make coverage`` builds every testbench of ``dv/tests.list`` with ``--coverage-line --coverage-user`` in ``build/coverage/``, runs the tests with the same pass rule as ``make test``, merges the data files with ``verilator_coverage --write`` and reports from ``build/coverage/merged.dat``. ``COVERAGE_FLAGS=--toggle`` adds toggle coverage and ``TESTS`` selects tests as for ``make test``. Builds run one at a time with ``COVERAGE_JOBS`` (3) compile jobs, and the generated C++ is compiled at ``-O1`` because the instrumented top level takes far too long at ``-Os``.
+
+A unit is a group of RTL files (``cal_parser*``, ``cal_hash*``, ``cal_flow_cache`` and ``cal_cache_*``, ``cal_miss_tracker`` and ``cal_tracker_*``, ``cal_rule_search`` and ``cal_search_*``, ``cal_update_*``, ``cal_frag_*``, ``cal_regs``, ``cal_result_arb``, ``cal_fce``, the RAM and reset wrappers, and ``cal_pkg``). The instances of one module are merged. A line counts as covered when a line point that spans it was hit, and a branch is every ``if``, ``else`` and ``case`` arm point. A unit passes at 90% of both, and the report lists the largest uncovered blocks of each unit for review. No exclusions are defined.
 
 Status
 ------
@@ -204,4 +294,4 @@ The trace statistics of the Zipf run were a repeat share of 0.452, a median flow
 
 We also checked that the scoreboard can fail. With the model's queue taken from hash bits [7:1] instead of [6:0], ``line_rate`` reports queue mismatches, and with the pseudo-LRU victim of ways 0 and 1 swapped, ``set_conflict`` reports HIT, MISS, FILL, EVICT and SEARCH counts that differ from the RTL.
 
-Two items are not done yet. The model has no fragment table, so fragments are kept out of the random traffic and the case replay, which keeps the tests valid when the table lands. Coverage of the cover points above is not collected.
+Two items are not done yet. The model has no fragment table, so fragments are kept out of the random traffic and the case replay, which keeps the tests valid when the table lands. Coverage results are in the Coverage section.

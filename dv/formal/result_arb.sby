@@ -1,8 +1,9 @@
 [options]
 mode prove
+depth 3
 
 [engines]
-abc pdr
+smtbmc bitwuzla
 
 [script]
 read_slang --top cal_result_arb cal_pkg.sv cal_cache_pkg.sv cal_result_arb.sv cal_result_arb_formal.sv
