@@ -14,7 +14,13 @@ module cal_update_ctrl_formal #(
     input logic       search_update_group_busy,
     input logic [1:0] search_update_epoch_busy,
     input logic [1:0] search_update_generation_busy,
-    input logic       controller_idle
+    input logic       controller_idle,
+    // relocation search, cut from the proof in the cut task
+    input logic       relocating,
+    input logic       reloc_read_last,
+    input logic       plan_take,
+    input logic       path_advance,
+    input logic       path_move
 );
 
   logic [5:0] drain_cycle;  // undriven, an arbitrary constant in the proof
@@ -62,6 +68,35 @@ module cal_update_ctrl_formal #(
     end
   end
 
+`ifdef CAL_FORMAL_CUT_RELOC
+  // RELOCATION SEARCH
+  // With the search cut, its outputs are free. It is assumed to finish its reads within eight
+  // cycles and to plan at most two moves, which is what its own design bounds.
+  logic [2:0] relocate_cycles_q;
+  logic [1:0] moves_q;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      relocate_cycles_q <= '0;
+      moves_q           <= '0;
+    end else begin
+      relocate_cycles_q <= relocating ? relocate_cycles_q + 1'b1 : '0;
+      if (plan_take) begin
+        moves_q <= '0;
+      end else if (path_advance && (moves_q != '1)) begin
+        moves_q <= moves_q + 1'b1;
+      end
+    end
+  end
+
+  always_comb begin
+    if (rst_n) begin
+      assume (!(relocating && (relocate_cycles_q == '1)) || reloc_read_last);
+      assume (!path_move || (moves_q < 2'd2));
+    end
+  end
+
+`endif
   // PROGRESS
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -94,5 +129,10 @@ bind cal_update_ctrl cal_update_ctrl_formal u_cal_update_ctrl_formal (
     .search_update_group_busy     (search_update_group_busy),
     .search_update_epoch_busy     (search_update_epoch_busy),
     .search_update_generation_busy(search_update_generation_busy),
-    .controller_idle              (state_q == StateIdle)
+    .controller_idle              (state_q == StateIdle),
+    .relocating                   (state_q == StateRelocate),
+    .reloc_read_last              (reloc_read_last),
+    .plan_take                    (plan_take),
+    .path_advance                 (path_advance),
+    .path_move                    (path_move)
 );

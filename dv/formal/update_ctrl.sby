@@ -1,3 +1,7 @@
+[tasks]
+cut
+full
+
 [options]
 mode prove
 
@@ -5,9 +9,12 @@ mode prove
 abc pdr
 
 [script]
-read_slang --top cal_update_ctrl cal_pkg.sv cal_search_pkg.sv cal_search_hash.sv cal_update_reloc.sv cal_update_ctrl.sv cal_update_ctrl_formal.sv
+cut: read_slang -D CAL_FORMAL_CUT_RELOC --top cal_update_ctrl cal_pkg.sv cal_search_pkg.sv cal_search_hash.sv cal_update_reloc.sv cal_update_ctrl.sv cal_update_ctrl_formal.sv
+full: read_slang --top cal_update_ctrl cal_pkg.sv cal_search_pkg.sv cal_search_hash.sv cal_update_reloc.sv cal_update_ctrl.sv cal_update_ctrl_formal.sv
 hierarchy -top cal_update_ctrl
 setundef -undriven -anyconst
+cut: blackbox cal_update_reloc
+cut: cutpoint -blackbox
 prep -top cal_update_ctrl
 
 [files]
