@@ -246,12 +246,88 @@ Notes on the proofs:
 * ``result_arb`` and ``regs`` are proved against their ports as they are on the main branch.
 * The round-robin picks inside ``cal_search_probe`` are functions of that module and have no proof.
 
+Proof results
+~~~~~~~~~~~~~
+
+These results come from ``make formal`` on a host shared with other builds, where the solvers got about a seventh of a core each, so the times are wall-clock times under that load. A proof that does not report PASS within ``FORMAL_TIMEOUT`` (600 seconds) fails.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 30 40 15 15
+
+   * - Proof
+     - Method
+     - Result
+     - Time
+   * - ``tracker_arbiter`` width 4
+     - PDR, unbounded
+     - PASS
+     - 6 s
+   * - ``tracker_arbiter`` width 8
+     - PDR, unbounded
+     - PASS
+     - 11 s
+   * - ``tracker_pool``
+     - PDR, unbounded
+     - FAIL, timed out
+     - 600 s
+   * - ``miss_tracker``
+     - BMC, depth 16
+     - FAIL, timed out at depth 6
+     - 600 s
+   * - ``cache_state`` set 0
+     - k-induction, depth 2
+     - PASS
+     - 277 s
+   * - ``cache_state`` set 257
+     - k-induction, depth 2
+     - PASS
+     - 374 s
+   * - ``result_arb``
+     - k-induction, depth 3
+     - PASS
+     - 17 s
+   * - ``regs``
+     - k-induction, depth 6
+     - PASS
+     - 23 s
+
+The arbiter at its full width of 32 also passed with PDR, in 404 seconds, which is too slow for the target. The pool's base case passes with k-induction at depth 2, but no engine decided its induction step within the limit. Yices stalled on the result arbiter, which bitwuzla proves in seconds.
+
+We checked that the proofs can fail. With the arbiter reduced to a fixed lowest-first pick, the arbiter proof reports the starved request, and with ``take_direct`` no longer waiting for a released result, the result arbiter proof reports the lost pipeline result at step 2.
+
 Coverage
 --------
 
 ``make coverage`` builds every testbench of ``dv/tests.list`` with ``--coverage-line --coverage-user`` in ``build/coverage/``, runs the tests with the same pass rule as ``make test``, merges the data files with ``verilator_coverage --write`` and reports from ``build/coverage/merged.dat``. ``COVERAGE_FLAGS=--toggle`` adds toggle coverage and ``TESTS`` selects tests as for ``make test``. Builds run one at a time with ``COVERAGE_JOBS`` (3) compile jobs, and the generated C++ is compiled at ``-O1`` because the instrumented top level takes far too long at ``-Os``.
 
 A unit is a group of RTL files (``cal_parser*``, ``cal_hash*``, ``cal_flow_cache`` and ``cal_cache_*``, ``cal_miss_tracker`` and ``cal_tracker_*``, ``cal_rule_search`` and ``cal_search_*``, ``cal_update_*``, ``cal_frag_*``, ``cal_regs``, ``cal_result_arb``, ``cal_fce``, the RAM and reset wrappers, and ``cal_pkg``). The instances of one module are merged. A line counts as covered when a line point that spans it was hit, and a branch is every ``if``, ``else`` and ``case`` arm point. A unit passes at 90% of both, and the report lists the largest uncovered blocks of each unit for review. No exclusions are defined.
+
+Coverage results
+~~~~~~~~~~~~~~~~
+
+A full run of ``make coverage`` has not completed yet. On the shared host, verilating and compiling the instrumented ``tb_fce`` took more than 40 minutes on its own, and the instrumented ``tb_cache`` 54 minutes at ``-Os``. A run with the compile at ``-O1`` was started for the top-level tests and had not finished its build when these notes were written. The full regression under coverage is therefore far too slow to run beside ``make test`` in CI on such a host.
+
+The cache unit tests (the thirteen ``cache_*`` lines of ``dv/tests.list``) were run with the instrumented ``tb_cache`` and their data merged and reported by the same script. They took 144 seconds on three cores and gave the figures below. The only uncovered block is ``rtl/cal_flow_cache.sv`` lines 430 to 431.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 30 35 35
+
+   * - Unit
+     - Lines
+     - Branches
+   * - flow cache
+     - 99.0% (194 of 196)
+     - 97.9% (232 of 237)
+   * - result arbiter
+     - 100% (20 of 20)
+     - 100% (27 of 27)
+   * - RAM and reset wrappers
+     - 100% (14 of 14)
+     - 100% (6 of 6)
+
+The cover points need ``tb_fce`` and have not been read from a data file yet.
 
 Status
 ------
