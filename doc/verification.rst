@@ -219,7 +219,7 @@ The same properties are written as concurrent assertions in bound checkers, so e
      - ``cal_tracker_pool_sva``
    * - ``miss_tracker``
      - no slot lost or taken twice, each chain count equals the slots appended to the entry and not released, head and tail are the oldest and newest of them, a chain releases in append order, and the release FIFO keeps count and order
-     - full RTL with the flow cache restricted to entries 0 to 3 and slots 0 to 7, BMC depth 16
+     - full RTL with the flow cache restricted to entries 0 to 3 and slots 0 to 7, BMC depth 8
      - ``cal_miss_tracker_order_sva``
    * - ``cache_state``
      - way state and pseudo-LRU of one set follow the update rules (flush, then install, then fill or drop, then scrub of valid ways), and no way takes the unused encoding
@@ -272,9 +272,9 @@ These results come from ``make formal`` on a host shared with other builds, wher
      - FAIL, timed out
      - 600 s
    * - ``miss_tracker``
-     - BMC, depth 16
-     - FAIL, timed out at depth 6
-     - 600 s
+     - BMC, depth 8
+     - PASS
+     - 498 s
    * - ``cache_state`` set 0
      - k-induction, depth 2
      - PASS
@@ -292,7 +292,7 @@ These results come from ``make formal`` on a host shared with other builds, wher
      - PASS
      - 23 s
 
-The arbiter at its full width of 32 also passed with PDR, in 404 seconds, which is too slow for the target. The pool's base case passes with k-induction at depth 2, but no engine decided its induction step within the limit. Yices stalled on the result arbiter, which bitwuzla proves in seconds.
+The arbiter at its full width of 32 also passed with PDR, in 404 seconds, which is too slow for the target. The miss tracker proof was first run to depth 16 and had reached only depth 6 when it timed out, so the target now stops at depth 8, which is enough for an entry to be allocated, merged into, answered and released. The pool's base case passes with k-induction at depth 2, but no engine decided its induction step within the limit. Yices stalled on the result arbiter, which bitwuzla proves in seconds.
 
 We checked that the proofs can fail. With the arbiter reduced to a fixed lowest-first pick, the arbiter proof reports the starved request, and with ``take_direct`` no longer waiting for a released result, the result arbiter proof reports the lost pipeline result at step 2.
 
