@@ -249,7 +249,7 @@ Notes on the proofs:
 Proof results
 ~~~~~~~~~~~~~
 
-These results come from ``make formal`` on a host shared with other builds, where the solvers got about a seventh of a core each, so the times are wall-clock times under that load. A proof that does not report PASS within ``FORMAL_TIMEOUT`` (600 seconds) fails.
+These results come from ``make formal`` (1,256 seconds in all, three proofs at a time) and, for the depth-8 miss tracker proof and the cut update controller proof, from the same proof files run alone. The host was shared with other builds, where the solvers got about a seventh of a core each, so the times are wall-clock times under that load. A proof that does not report PASS within ``FORMAL_TIMEOUT`` (600 seconds) fails.
 
 .. list-table::
    :header-rows: 1
@@ -283,6 +283,14 @@ These results come from ``make formal`` on a host shared with other builds, wher
      - k-induction, depth 2
      - PASS
      - 374 s
+   * - ``cache_state`` set 511
+     - k-induction, depth 2
+     - FAIL, timed out
+     - 600 s
+   * - ``update_ctrl``, relocation search cut
+     - PDR, unbounded
+     - FAIL, timed out
+     - 900 s
    * - ``result_arb``
      - k-induction, depth 3
      - PASS
@@ -290,9 +298,9 @@ These results come from ``make formal`` on a host shared with other builds, wher
    * - ``regs``
      - k-induction, depth 6
      - PASS
-     - 23 s
+     - 17 s
 
-The arbiter at its full width of 32 also passed with PDR, in 404 seconds, which is too slow for the target. The miss tracker proof was first run to depth 16 and had reached only depth 6 when it timed out, so the target now stops at depth 8, which is enough for an entry to be allocated, merged into, answered and released. The pool's base case passes with k-induction at depth 2, but no engine decided its induction step within the limit. Yices stalled on the result arbiter, which bitwuzla proves in seconds.
+The arbiter at its full width of 32 also passed with PDR, in 404 seconds, which is too slow for the target. The miss tracker proof was first run to depth 16 and had reached only depth 6 when it timed out, so the target now stops at depth 8, which is enough for an entry to be allocated, merged into, answered and released. The pool's base case passes with k-induction at depth 2, but no engine decided its induction step within the limit. Set 511 of ``cache_state`` is the same proof as sets 0 and 257, which took 277 and 374 seconds, and ran out of time behind them. The update controller proof reached 66 PDR frames on the full model and 34 with the relocation search cut before its time ran out, so its progress property is checked only by the bound checker in simulation for now. Yices stalled on the result arbiter, which bitwuzla proves in seconds.
 
 We checked that the proofs can fail. With the arbiter reduced to a fixed lowest-first pick, the arbiter proof reports the starved request, and with ``take_direct`` no longer waiting for a released result, the result arbiter proof reports the lost pipeline result at step 2.
 
