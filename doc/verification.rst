@@ -347,7 +347,9 @@ Every test runs ``tb_fce`` with a fixed seed from ``dv/tests.list``, from random
 Cover points
 ------------
 
-The following events are required by the plan. Those marked SVA are cover properties in ``cal_fce_sva``, the others are counted by the tests and printed.
+The cover points are cover properties in ``cal_fce_cover`` (``dv/sva/cal_fce_cover.sv``), bound to ``cal_fce`` and compiled into ``tb_fce`` by ``make coverage`` only. Their counts are read from the merged coverage data file, never from a test's own output. The four cover properties of ``cal_fce_sva`` are also reported.
+
+The tests meant to reach each point:
 
 * result port stalled with a result waiting (SVA), header port stalled (SVA), APB wait states (SVA), APB error response (SVA);
 * evictions, and a miss whose victim is pending (``set_conflict``);
@@ -364,6 +366,190 @@ The following events are required by the plan. Those marked SVA are cover proper
 * a first fragment's parser exception written back (``frag_exception``);
 * a series timeout with its first fragment outstanding (``frag_miss_timeout``);
 * inner fragments in VxLAN and NVGRE with the scope compared (``frag_tunnel``).
+
+.. list-table::
+   :header-rows: 1
+   :widths: 34 66
+
+   * - Cover point
+     - Event
+   * - ``result_stalled``, ``header_stalled``
+     - a port holds a transfer while the other side is not ready
+   * - ``apb_wait_state``, ``apb_error``
+     - an access phase without ``pready``, and one that completes with ``pslverr``
+   * - ``apb_first_cycle_after_reset``
+     - an access that completes in the first cycle after the synchronized reset ends
+   * - ``g_exception[c].exception_at_port``
+     - a result with exception code ``c`` transferred, for every code 0 to 10
+   * - ``g_profile[p].g_rss_field[f].profile_rss_field``
+     - a header accepted on a port with key profile ``p`` and RSS field ``f`` set, for all 4 profiles and 5 fields
+   * - ``g_frame[p].vxlan``, ``nvgre``, ``ipv6``, ``non_ip``
+     - a parsed frame of that kind under key profile ``p``
+   * - ``eviction``, ``merge``
+     - the event counters' eviction and merge pulses
+   * - ``set_all_ways_pending``
+     - a header reaches D with all four ways of its set pending (corner case 2 of the requirements)
+   * - ``stale_fill_dropped``
+     - a fill found stale by the update check is dropped instead of installed (corner case 1)
+   * - ``deleted_index_reused_in_scrub``
+     - an insert of the index of a delete in flight is offered while the scrub runs (corner case 3)
+   * - ``tracker_full``, ``merge_pool_full``
+     - no free miss tracker entry, and no free merge pool slot
+   * - ``forced_install_slot``, ``forced_fill_slot``
+     - an install or a fill waited long enough to force a slot in the pipeline
+   * - ``command_busy_init``, ``command_busy_update``, ``command_table_full``
+     - a rule command answered BUSY during the init sweep or an update, and TABLE_FULL
+   * - ``result_held_across_update``
+     - the result port is held from before an update point until that update commits
+   * - ``rss_shadow_write_refused``
+     - an RSS key or table write refused with ``pslverr``
+   * - ``reset_in_traffic``, ``reset_with_result_held``, ``reset_in_update``
+     - reset asserted with a header offered, with a result held, and during an update
+
+Three groups cannot be hit until the fragment table is connected in ``cal_fce``: exception codes 6 to 10 at the port, a forced fragment slot, and a parked series that times out while its first fragment is still in the miss tracker (corner case 4). They are listed in ``dv/cover_unreachable.txt`` and reported as UNREACHABLE.
+
+Formal proofs
+-------------
+
+``make formal`` runs SymbiYosys on the small control units. Each proof reads the RTL unchanged with ``read_slang`` and binds a harness from ``dv/formal/`` into the unit. The harness restricts the inputs to what the neighbouring units do, keeps a small reference where a property needs one, and states every property as an immediate assertion. A watched requester, entry, handle or drain cycle is an undriven net in the harness, which the proof script turns into an arbitrary constant. Reset is asserted in the first cycle only, except in the APB proof, where it may assert in any cycle.
+
+The same properties are written as concurrent assertions in bound checkers, so every test of ``dv/tests.list`` also runs them (the checker for all requesters, entries and sets, where the proof watches one).
+
+.. list-table::
+   :header-rows: 1
+   :widths: 18 34 24 24
+
+   * - Proof
+     - Properties
+     - Size and method
+     - Checker
+   * - ``tracker_arbiter``
+     - one grant among the requests, index matches the grant, and a request held high is granted before more than WIDTH-1 other grants
+     - WIDTH 4 and 8, PDR (unbounded)
+     - ``cal_tracker_arbiter_sva``
+   * - ``tracker_pool``
+     - the offered slot is free, free count plus used slots plus a release in flight equals 64, stored links match the appends
+     - full size (64 slots), k-induction depth 2
+     - ``cal_tracker_pool_sva``
+   * - ``miss_tracker``
+     - no slot lost or taken twice, each chain count equals the slots appended to the entry and not released, head and tail are the oldest and newest of them, a chain releases in append order, and the release FIFO keeps count and order
+     - full RTL with the flow cache restricted to entries 0 to 3 and slots 0 to 7, BMC depth 8
+     - ``cal_miss_tracker_order_sva``
+   * - ``cache_state``
+     - way state and pseudo-LRU of one set follow the update rules (flush, then install, then fill or drop, then scrub of valid ways), and no way takes the unused encoding
+     - full size, sets 0, 257 and 511, k-induction depth 2
+     - ``cal_cache_state_ref_sva``
+   * - ``update_ctrl``
+     - from any reachable state, once commands stop and the engine has drained, the controller is back in ``StateIdle`` within 64 cycles
+     - full size with the relocation search cut, PDR (unbounded)
+     - ``cal_update_ctrl_progress_sva``
+   * - ``result_arb``
+     - a result that enters from the pipeline or the tracker is held exactly once until the port transfers it, FIFO count and pointers agree
+     - full size (4-entry FIFO), k-induction depth 3
+     - ``cal_result_arb_count_sva``
+   * - ``regs``
+     - ``pready`` low in reset, every access other than ``RULE_CMD`` completes in its first access cycle (also right after reset), ``pslverr`` only when completing, a command passed on once, completed only with its answer and with ``pslverr`` when it failed, carrying the staged fields
+     - full size, k-induction depth 6
+     - ``cal_regs_apb_sva``
+
+Notes on the proofs:
+
+* The tracker sizes are package constants, so the miss tracker proof keeps the full RTL and limits the environment instead. Entries and slots are offered lowest first, so allocating only while entry 3 or lower is offered and appending only while slot 7 or lower is offered keeps the proof to those entries and slots.
+* The watched set of ``cache_state`` is a parameter, because a symbolic set index keeps all 512 sets in the cone and the induction did not finish. The pending way count is global and has no proof.
+* In the ``update_ctrl`` proof, the relocation search (``cal_update_reloc``) is cut and its outputs are free, except that it is assumed to finish its reads within eight cycles and to plan at most two moves. The same proof on the full model (task ``full``) did not finish within 15 minutes and is not part of the target.
+* ``result_arb`` and ``regs`` are proved against their ports as they are on the main branch.
+* The round-robin picks inside ``cal_search_probe`` are functions of that module and have no proof.
+
+Proof results
+~~~~~~~~~~~~~
+
+These results come from ``make formal`` (1,256 seconds in all, three proofs at a time) and, for the depth-8 miss tracker proof and the cut update controller proof, from the same proof files run alone. The host was shared with other builds, where the solvers got about a seventh of a core each, so the times are wall-clock times under that load. A proof that does not report PASS within ``FORMAL_TIMEOUT`` (600 seconds) fails.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 30 40 15 15
+
+   * - Proof
+     - Method
+     - Result
+     - Time
+   * - ``tracker_arbiter`` width 4
+     - PDR, unbounded
+     - PASS
+     - 6 s
+   * - ``tracker_arbiter`` width 8
+     - PDR, unbounded
+     - PASS
+     - 11 s
+   * - ``tracker_pool``
+     - PDR, unbounded
+     - FAIL, timed out
+     - 600 s
+   * - ``miss_tracker``
+     - BMC, depth 8
+     - PASS
+     - 498 s
+   * - ``cache_state`` set 0
+     - k-induction, depth 2
+     - PASS
+     - 277 s
+   * - ``cache_state`` set 257
+     - k-induction, depth 2
+     - PASS
+     - 374 s
+   * - ``cache_state`` set 511
+     - k-induction, depth 2
+     - FAIL, timed out
+     - 600 s
+   * - ``update_ctrl``, relocation search cut
+     - PDR, unbounded
+     - FAIL, timed out
+     - 900 s
+   * - ``result_arb``
+     - k-induction, depth 3
+     - PASS
+     - 17 s
+   * - ``regs``
+     - k-induction, depth 6
+     - PASS
+     - 17 s
+
+The arbiter at its full width of 32 also passed with PDR, in 404 seconds, which is too slow for the target. The miss tracker proof was first run to depth 16 and had reached only depth 6 when it timed out, so the target now stops at depth 8, which is enough for an entry to be allocated, merged into, answered and released. The pool's base case passes with k-induction at depth 2, but no engine decided its induction step within the limit. Set 511 of ``cache_state`` is the same proof as sets 0 and 257, which took 277 and 374 seconds, and ran out of time behind them. The update controller proof reached 66 PDR frames on the full model and 34 with the relocation search cut before its time ran out, so its progress property is checked only by the bound checker in simulation for now. Yices stalled on the result arbiter, which bitwuzla proves in seconds.
+
+We checked that the proofs can fail. With the arbiter reduced to a fixed lowest-first pick, the arbiter proof reports the starved request, and with ``take_direct`` no longer waiting for a released result, the result arbiter proof reports the lost pipeline result at step 2.
+
+Coverage
+--------
+
+``make coverage`` builds every testbench of ``dv/tests.list`` with ``--coverage-line --coverage-user`` in ``build/coverage/``, runs the tests with the same pass rule as ``make test``, merges the data files with ``verilator_coverage --write`` and reports from ``build/coverage/merged.dat``. ``COVERAGE_FLAGS=--toggle`` adds toggle coverage and ``TESTS`` selects tests as for ``make test``. Builds run one at a time with ``COVERAGE_JOBS`` (3) compile jobs, and the generated C++ is compiled at ``-O1`` because the instrumented top level takes far too long at ``-Os``.
+
+A unit is a group of RTL files (``cal_parser*``, ``cal_hash*``, ``cal_flow_cache`` and ``cal_cache_*``, ``cal_miss_tracker`` and ``cal_tracker_*``, ``cal_rule_search`` and ``cal_search_*``, ``cal_update_*``, ``cal_frag_*``, ``cal_regs``, ``cal_result_arb``, ``cal_fce``, the RAM and reset wrappers, and ``cal_pkg``). The instances of one module are merged. A line counts as covered when a line point that spans it was hit, and a branch is every ``if``, ``else`` and ``case`` arm point. A unit passes at 90% of both, and the report lists the largest uncovered blocks of each unit for review. No exclusions are defined.
+
+Coverage results
+~~~~~~~~~~~~~~~~
+
+A full run of ``make coverage`` has not completed yet. On the shared host, verilating and compiling the instrumented ``tb_fce`` took more than 40 minutes on its own, and the instrumented ``tb_cache`` 54 minutes at ``-Os``. A run with the compile at ``-O1`` was started for the top-level tests and had not finished its build when these notes were written. The full regression under coverage is therefore far too slow to run beside ``make test`` in CI on such a host.
+
+The cache unit tests (the thirteen ``cache_*`` lines of ``dv/tests.list``) were run with the instrumented ``tb_cache`` and their data merged and reported by the same script. They took 144 seconds on three cores and gave the figures below. The only uncovered block is ``rtl/cal_flow_cache.sv`` lines 430 to 431.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 30 35 35
+
+   * - Unit
+     - Lines
+     - Branches
+   * - flow cache
+     - 99.0% (194 of 196)
+     - 97.9% (232 of 237)
+   * - result arbiter
+     - 100% (20 of 20)
+     - 100% (27 of 27)
+   * - RAM and reset wrappers
+     - 100% (14 of 14)
+     - 100% (6 of 6)
+
+The cover points need ``tb_fce`` and have not been read from a data file yet.
 
 Status
 ------
@@ -411,4 +597,4 @@ The trace statistics of the Zipf run were a repeat share of 0.452, a median flow
 
 We also checked that the scoreboard can fail. With the model's queue taken from hash bits [7:1] instead of [6:0], ``line_rate`` reports queue mismatches, and with the pseudo-LRU victim of ways 0 and 1 swapped, ``set_conflict`` reports HIT, MISS, FILL, EVICT and SEARCH counts that differ from the RTL.
 
-Two items are not done yet. The model has no fragment table, so fragments are kept out of the random traffic and the case replay, which keeps the tests valid when the table lands. Coverage of the cover points above is not collected.
+Two items are not done yet. The model has no fragment table, so fragments are kept out of the random traffic and the case replay, which keeps the tests valid when the table lands. Coverage results are in the Coverage section.
