@@ -228,6 +228,6 @@ The trace statistics of the Zipf run were a repeat share of 0.452, a median flow
 
 We also checked that the scoreboard can fail. With the model's queue taken from hash bits [7:1] instead of [6:0], ``line_rate`` reports queue mismatches, and with the pseudo-LRU victim of ways 0 and 1 swapped, ``set_conflict`` reports HIT, MISS, FILL, EVICT and SEARCH counts that differ from the RTL.
 
-The ``counters_*`` tests and the ``prec_*`` case frames came after that run. ``parser_model`` passes with the ``prec_*`` frames, and the model before the cut-header rules fails it on four of them (inner IPv4 and IPv6 headers and an Options header at byte 128, cut by the frame). The ``counters_*`` tests and ``cases`` have not yet been run on the 64-bit counter RTL.
+The ``counters_*`` tests and the ``prec_*`` case frames came after that run. ``parser_model`` passes with the ``prec_*`` frames, and the model before the cut-header rules fails it on four of them (inner IPv4 and IPv6 headers and an Options header at byte 128, cut by the frame). On the 64-bit counter RTL, ``counters_access`` and ``counters_carry`` pass, and ``counters_write_event`` and ``counters_clear_event`` fail and are listed in ``dv/known_failures.txt``. ``cases`` has not yet been run with the ``prec_*`` frames.
 
 Two items are not done yet. The model has no fragment table, so fragments are kept out of the random traffic and the case replay, which keeps the tests valid when the table lands. Coverage of the cover points above is not collected.
