@@ -509,7 +509,7 @@ Flow Cache Replacement
 
 The cache is invisible at the result port except through the counters. The reference model keeps the same replacement so that the counters can be compared exactly.
 
-The cache has 512 sets of 4 ways, indexed by the cache set hash. A way is invalid, pending (its search is outstanding) or valid. Every header without an exception looks up its set at D, in acceptance order:
+The cache has 512 sets of 4 ways, indexed by the cache set hash. A way is invalid, pending (its search is outstanding) or valid. Every header without an exception that the fragment table does not bypass (see Fragment Table) looks up its set at D, in acceptance order:
 
 * A pending or valid way that holds the header's key is a hit and touches that way.
 * Otherwise the header is a miss. The victim is the lowest-numbered invalid way, or the tree's way when none is invalid. The victim becomes pending with the new key (an install) and is touched. When the victim is pending, the header waits until that way's fill is written, so an install always replaces an invalid or a valid way.
