@@ -97,7 +97,7 @@ A command is prepared while ``pready`` is low: index use, duplicate, free slot a
 Fragment table
 --------------
 
-``cal_frag_table`` is built and tested as a unit but is not yet connected in ``cal_fce``. It holds 64 sets of 4 ways with key and state RAMs banked by set parity, a separate 256-entry result RAM, and valid, generation, result-known and complete bits in flops. Per-bank write queues of depth 3 are overlaid on the lookup, and a registered hold request gives a queued write its slot within 8 cycles. Parked fragments sit in a 64-slot pool with one linked list per series and leave one per cycle through a 2-entry output queue. A sweep reads one set every 16 cycles for timeouts. The unit uses about 10,750 flops, most of them in the write queues, well over the 3,000 of the estimate below.
+``cal_frag_table`` sits beside the flow cache in ``cal_fce`` and decides fragments at D. It holds 64 sets of 4 ways with key and state RAMs banked by set parity, a separate 256-entry result RAM, and valid, generation, result-known and complete bits in flops. Per-bank write queues of depth 3 are overlaid on the lookup, and a registered hold request gives a queued write its slot within 8 cycles. Parked fragments sit in a 64-slot pool with one linked list per series and leave one per cycle through a 2-entry output queue. A sweep reads one set every 16 cycles for timeouts. The unit uses about 10,750 flops, most of them in the write queues, well over the 3,000 of the estimate below.
 
 Flop budget
 -----------
