@@ -97,7 +97,7 @@ A command is prepared while ``pready`` is low: index use, duplicate, free slot a
 Fragment table
 --------------
 
-``cal_frag_table`` is built and tested as a unit but is not yet connected in ``cal_fce``. Series state lives in RAM, and the flops hold only what the pipeline and the park pool need.
+``cal_frag_table`` sits beside the flow cache in ``cal_fce`` and decides fragments at D. Series state lives in RAM, and the flops hold only what the pipeline and the park pool need.
 
 .. list-table::
    :header-rows: 1
