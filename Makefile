@@ -51,7 +51,7 @@ define check
 
 endef
 
-.PHONY: all lint test elab model synth clean FORCE
+.PHONY: all lint test elab model synth pnr clean FORCE
 
 all: lint test elab
 
@@ -88,6 +88,14 @@ model:
 
 synth:
 	FLOW_HOME=$(FLOW_HOME) $(PYTHON) syn/synth.py --top $(SYN_TOP) --work $(SYN_DIR)
+
+# Every unit is laid out on its own and then placed as a block of the top, in that order.
+PNR_DESIGNS ?= cal_parser cal_hash cal_flow_cache cal_miss_tracker cal_rule_search \
+	cal_update_ctrl cal_result_arb cal_regs cal_fce
+NUM_CORES ?=
+
+pnr:
+	FLOW_HOME=$(FLOW_HOME) $(PYTHON) syn/pnr.py --work $(BUILD)/pnr $(if $(NUM_CORES),--cores $(NUM_CORES)) $(PNR_DESIGNS)
 
 clean:
 	rm -rf $(BUILD)

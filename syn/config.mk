@@ -17,6 +17,12 @@ export ADDER_MAP_FILE =
 # macros by name.
 export SYNTH_SLANG_ARGS = --no-implicit-memories
 
+# Units of the top level keep their hierarchy so that make synth can report each one. The
+# list comes from syn/synth.py with the sources, and the size threshold is set high so that
+# nothing below a unit is kept.
+export SYNTH_HIERARCHICAL = 1
+export SYNTH_MINIMUM_KEEP_SIZE = 100000000
+
 # CORNERS
 export CORNER = WC
 export CORNERS = WC BC

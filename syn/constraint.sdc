@@ -8,7 +8,7 @@ create_clock -name clk -period $clock_period [get_ports clk]
 # cycle at the maximum, for its clock-to-output and the wiring on inputs, and for the wiring
 # and its setup on outputs. At the minimum an input changes one clock-to-output (50 ps) after
 # the edge, and an output may change at the edge because the wiring covers the neighbour's
-# hold time.
+# hold time. A unit laid out on its own gets the same budget on every port.
 set input_ports [delete_from_list [all_inputs] [get_ports clk]]
 set output_ports [all_outputs]
 set port_delay_max [expr {0.3 * $clock_period}]
@@ -17,3 +17,12 @@ set_input_delay -max $port_delay_max -clock clk $input_ports
 set_input_delay -min 50 -clock clk $input_ports
 set_output_delay -max $port_delay_max -clock clk $output_ports
 set_output_delay -min 0 -clock clk $output_ports
+
+# RESET
+# The top-level reset is asynchronous and only reaches the two synchronizer flops, which
+# retime its deassertion to clk, so its path to them is false. A unit has no synchronizer
+# and its rst_n is the synchronized reset, timed for recovery and removal like any input.
+set reset_synchronizer [get_cells -quiet -regexp {u_rst_sync[./].*}]
+if {[llength $reset_synchronizer] > 0} {
+  set_false_path -from [get_ports rst_n] -to $reset_synchronizer
+}

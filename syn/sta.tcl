@@ -29,4 +29,39 @@ report_checks -path_delay max -from [all_registers -clock_pins] -to [all_registe
 puts "SECTION worst"
 report_worst_slack -max -digits 1
 report_tns -digits 1
+
+# Endpoints are grouped by the unit instance that holds them, and top for the rest. Each
+# unit gets its worst path in full.
+puts "SECTION units"
+set unit_worst [dict create]
+set unit_endpoints [dict create]
+set unit_failing [dict create]
+set unit_tns [dict create]
+foreach path [find_timing_paths -path_delay max -group_path_count 10000000 \
+                -endpoint_path_count 1 -sort_by_slack] {
+  set pin [get_property $path endpoint]
+  set name [get_full_name $pin]
+  set unit [expr {[string first / $name] > 0 ? [lindex [split $name /] 0] : "top"}]
+  set slack [get_property $path slack]
+  if {![dict exists $unit_worst $unit]} {
+    dict set unit_worst $unit [list $slack $pin]
+    dict set unit_endpoints $unit 0
+    dict set unit_failing $unit 0
+    dict set unit_tns $unit 0.0
+  }
+  dict incr unit_endpoints $unit
+  if {$slack < 0} {
+    dict incr unit_failing $unit
+    dict set unit_tns $unit [expr {[dict get $unit_tns $unit] + $slack}]
+  }
+}
+dict for {unit worst} $unit_worst {
+  puts [format "unit %s worst %.1f endpoints %d failing %d tns %.1f" $unit [lindex $worst 0] \
+          [dict get $unit_endpoints $unit] [dict get $unit_failing $unit] \
+          [dict get $unit_tns $unit]]
+}
+dict for {unit worst} $unit_worst {
+  puts "SECTION path $unit"
+  report_checks -path_delay max -to [lindex $worst 1] -format full -digits 1
+}
 puts "SECTION end"

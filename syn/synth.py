@@ -10,6 +10,8 @@ from pathlib import Path
 
 ROOT = Path(__file__).resolve().parents[1]
 FLOP_TARGET = 40000
+UNITS = ("cal_parser", "cal_hash", "cal_flow_cache", "cal_miss_tracker", "cal_rule_search",
+         "cal_update_ctrl", "cal_result_arb", "cal_regs", "cal_frag_table")
 
 
 def read_list(path, files, includes, defines):
@@ -28,7 +30,19 @@ def read_list(path, files, includes, defines):
             files.append(token)
 
 
-def copy_sources(list_file, work):
+def kept_modules(top):
+    """Unit instances of the top level, named as the slang frontend names their modules."""
+    top_file = ROOT / "rtl" / f"{top}.sv"
+    if not top_file.exists():
+        return []
+    text = re.sub(r"//.*", "", top_file.read_text())
+    instances = re.findall(r"^\s*(cal_\w+)\s+(?:#\s*\(.*?\)\s*)?(u_\w+)\s*\(", text,
+                           re.MULTILINE | re.DOTALL)
+    # The module name holds a dollar sign, doubled here for make.
+    return [f"{unit}$${top}.{instance}" for unit, instance in instances if unit in UNITS]
+
+
+def copy_sources(list_file, work, kept):
     files, includes, defines = [], [], []
     read_list(ROOT / list_file, files, includes, defines)
     source = work / "src"
@@ -43,6 +57,7 @@ def copy_sources(list_file, work):
         "export VERILOG_FILES = " + " ".join(str(source / name) for name in files),
         "export VERILOG_INCLUDE_DIRS = " + " ".join(str(source / name) for name in includes),
         "export VERILOG_DEFINES = " + " ".join(f"-D {name}" for name in defines),
+        "export SYNTH_KEEP_MODULES = " + " ".join(kept),
     ]
     (work / "sources.mk").write_text("\n".join(lines) + "\n")
 
@@ -63,13 +78,35 @@ def flow_variable(flow_home, work, top, name):
     return output.strip().split(":", 1)[1].split()
 
 
-def cell_counts(stat_file):
-    counts = {}
+def cell_tables(stat_file):
+    """Cell counts by type for every module section of a Yosys stat report. A cell type sits
+    two columns right of the word cells, which keeps wires, ports and submodules out."""
+    tables, name, column = {}, None, None
     for line in stat_file.read_text().splitlines():
-        match = re.match(r"^\s+(\d+)\s+[\d.]+(?:E[+-]\d+)?\s+([A-Za-z_]\w*)\s*$", line)
-        if match and match.group(2) != "cells":
-            counts[match.group(2)] = counts.get(match.group(2), 0) + int(match.group(1))
-    return counts
+        header = re.match(r"^=== (.+) ===$", line)
+        if header:
+            name, column = header.group(1), None
+            continue
+        total = re.match(r"^(\s+\d+\s+\S+\s+)cells$", line)
+        if name and total:
+            # The hierarchy section holds a second table, the totals, which replaces the first.
+            column = len(total.group(1)) + 2
+            tables[name] = {}
+            continue
+        entry = re.match(r"^\s+(\d+)\s+\S+\s+(\S+)$", line)
+        if column and entry and line.index(entry.group(2)) == column:
+            tables[name][entry.group(2)] = int(entry.group(1))
+        else:
+            column = None
+    return tables
+
+
+def figures(counts):
+    cells = sum(counts.values())
+    macros = {name: count for name, count in counts.items() if name.startswith("fake")}
+    flops = sum(count for name, count in counts.items() if re.match(r"^(ASYNC_)?DFF", name))
+    latches = sum(count for name, count in counts.items() if re.match(r"^DHL|^DLL", name))
+    return cells, flops, latches, macros
 
 
 def main():
@@ -92,7 +129,7 @@ def main():
         work.mkdir(parents=True, exist_ok=True)
         for stale in ("results", "logs", "reports", "objects"):
             shutil.rmtree(work / stale, ignore_errors=True)
-        copy_sources(list_file, work)
+        copy_sources(list_file, work, kept_modules(options.top))
         log = work / "flow.log"
         log.write_text("")
         if flow(flow_home, work, options.top, "synth", log).returncode != 0:
@@ -116,10 +153,11 @@ def main():
     # SUMMARY
     missing = []
     stat_file = reports / "synth_stat.txt"
-    counts = cell_counts(stat_file) if stat_file.exists() else {}
+    tables = cell_tables(stat_file) if stat_file.exists() else {}
+    counts = tables.get("design hierarchy", tables.get(options.top, {}))
     if not counts:
         missing.append(f"cell statistics ({stat_file})")
-    for section in ("reset", "setup", "endpoints", "internal", "worst", "end"):
+    for section in ("reset", "setup", "endpoints", "internal", "worst", "units", "end"):
         if f"SECTION {section}" not in timing:
             missing.append(f"timing section {section} ({sta_log})")
     reset = re.search(r"^reset synchronizer flops (\d+)", timing, re.MULTILINE)
@@ -129,11 +167,7 @@ def main():
     if not slack:
         missing.append(f"worst slack ({sta_log})")
 
-    cells = sum(counts.values())
-    macros = {name: count for name, count in counts.items() if name.startswith("fake")}
-    flops = sum(count for name, count in counts.items()
-                if re.match(r"^(ASYNC_)?DFF", name))
-    latches = sum(count for name, count in counts.items() if re.match(r"^DHL|^DLL", name))
+    cells, flops, latches, macros = figures(counts)
     print(f"SYNTH {options.top} cells {cells}")
     print(f"SYNTH flip-flops outside SRAM macros {flops}, target at most {FLOP_TARGET}, "
           + ("met" if flops <= FLOP_TARGET else "missed"))
@@ -150,6 +184,32 @@ def main():
               "data pins only and no path from the reset synchronizer")
     if internal:
         print(f"SYNTH worst flop to flop setup slack {internal.group(1)} ps")
+
+    # UNITS
+    # Setup figures are grouped by the unit that holds the endpoint, top meaning the ports
+    # and the logic outside every unit.
+    units_text = timing.partition("SECTION units")[2].partition("SECTION path")[0]
+    unit_timing = {match.group(1): match.groups()[1:] for match in re.finditer(
+        r"^unit (\S+) worst (-?[\d.]+) endpoints (\d+) failing (\d+) tns (-?[\d.]+)$",
+        units_text, re.MULTILINE)}
+    sections = {name.split("$")[1].split(".", 1)[1] if "$" in name else "top": name
+                for name in tables if name != "design hierarchy"}
+    if len(sections) > 1:
+        for instance, name in sorted(sections.items()):
+            unit_cells, unit_flops, _, unit_macros = figures(tables[name])
+            line = (f"SYNTH unit {name.split('$')[0]} ({instance}) cells {unit_cells} "
+                    f"flip-flops {unit_flops} macros {sum(unit_macros.values())}")
+            if instance in unit_timing:
+                worst, endpoints, failing, tns = unit_timing[instance]
+                line += (f", worst setup slack {worst} ps, {failing} of {endpoints} endpoints "
+                         f"failing, tns {tns} ps")
+                path = timing.partition(f"SECTION path {instance}\n")[2].partition("SECTION")[0]
+                points = re.findall(r"^(Startpoint|Endpoint): (\S+)", path, re.MULTILINE)
+                if len(points) == 2:
+                    line += f", worst path {points[0][1]} to {points[1][1]}"
+            else:
+                missing.append(f"timing of {instance} ({sta_log})")
+            print(line)
     for item in missing:
         print(f"FAIL synth, missing {item}")
     return 1 if missing else 0

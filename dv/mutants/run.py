@@ -189,6 +189,28 @@ def run_row(row, tests, baseline, options):
     return result, detail, str(number)
 
 
+def report(selected):
+    """CI verdict of each row. A survivor whose note names the missing stimulus is a known
+    gap and does not fail the run, and every other survivor, time-out or row not run fails."""
+    failed = 0
+    for row in selected:
+        name = f"mutant-{row['id']}"
+        where = f"{row['unit']} {row['file']}:{row['line']}, {row['test']}"
+        proved = row["note"].startswith("equivalent:") and "eqy proves it equivalent" in row["detail"]
+        if row["result"] == "killed":
+            print(f"PASS {name} killed ({where}): {row['detail']}")
+        elif row["result"] == "survived" and proved:
+            print(f"PASS {name} survived, proved equivalent by eqy ({where})")
+        elif row["result"] == "survived" and row["note"].startswith("gap:"):
+            print(f"KNOWN {name} survived ({where}), {row['note']}")
+        elif row["result"] == "survived" and row["note"].startswith("waived:"):
+            print(f"KNOWN {name} survived, waived ({where}), {row['note'][7:].strip()}")
+        else:
+            failed += 1
+            print(f"FAIL {name} {row['result']} ({where}): {row['detail']}")
+    return 1 if failed else 0
+
+
 def main():
     parser = argparse.ArgumentParser(
         description="Plant each mutant of the table in a copy of rtl/ and run its test there.")
@@ -199,6 +221,9 @@ def main():
                         help="wall-clock limit as a multiple of the test's own time")
     parser.add_argument("--minimum-timeout", type=float, default=60.0)
     parser.add_argument("--keep", action="store_true", help="keep each mutant's build")
+    parser.add_argument("--units", default="", help="units, all units if empty")
+    parser.add_argument("--check", action="store_true",
+                        help="print one PASS, FAIL or KNOWN line a row and leave the table as it is")
     parser.add_argument("--table", type=Path, default=draw.TABLE)
     options = parser.parse_args()
 
@@ -207,7 +232,11 @@ def main():
     if not rows:
         sys.exit(f"{table} has no rows")
     chosen = set(filter(None, options.ids.split(",")))
-    selected = [row for row in rows if not chosen or row["id"] in chosen]
+    units = set(re.split(r"[\s,]+", options.units.strip())) - {""}
+    selected = [row for row in rows if (not chosen or row["id"] in chosen)
+                and (not units or row["unit"] in units)]
+    if not selected:
+        sys.exit(f"no row of {table} matches the ids and units given")
     take_snapshot()
     tests = read_tests()
 
@@ -254,6 +283,9 @@ def main():
             row = futures[future]
             row["result"], row["detail"], row["line"] = future.result()
             print(f"{row['id']} {row['result']} {row['detail']}", flush=True)
+
+    if options.check:
+        return report(selected)
 
     # Table
     kept = []
