@@ -36,6 +36,8 @@ def main():
     parser.add_argument("designs", nargs="+", help=f"units, and {TOP} for the top assembly")
     parser.add_argument("--work", default="build/pnr")
     parser.add_argument("--cores", default="")
+    parser.add_argument("--target", default="generate_abstract",
+                        help="last flow target of a unit, synth to stop after synthesis")
     options = parser.parse_args()
 
     flow_home = Path(os.environ.get("FLOW_HOME", "/opt/orfs/flow"))
@@ -52,9 +54,13 @@ def main():
     failed = 0
     for unit in units:
         log = work / f"{unit}.log"
-        nickname, finished = run_flow(flow_home, work, unit, "generate_abstract", extra, log)
+        nickname, finished = run_flow(flow_home, work, unit, options.target, extra, log)
         if not finished:
             print(f"FAIL pnr {unit}, flow stopped, log {log}")
+            failed += 1
+            continue
+        if options.target != "generate_abstract":
+            print(f"NOTE pnr {unit} stopped after {options.target} as asked, no sign-off figures")
             failed += 1
             continue
         report = subprocess.run([sys.executable, str(ROOT / "syn" / "pnr_report.py"),

@@ -52,7 +52,7 @@ def copy_sources(list_file, work, kept):
         shutil.copytree(ROOT / directory, source / directory)
     for name in files:
         (source / name).parent.mkdir(parents=True, exist_ok=True)
-        shutil.copy(ROOT / name, source / name)
+        shutil.copy2(ROOT / name, source / name)
     lines = [
         "export VERILOG_FILES = " + " ".join(str(source / name) for name in files),
         "export VERILOG_INCLUDE_DIRS = " + " ".join(str(source / name) for name in includes),

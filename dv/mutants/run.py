@@ -134,6 +134,8 @@ def plant(folder, row, number):
 
 def prove(folder, row):
     """eqy on the module of the mutated file, unmutated snapshot against the copy."""
+    if not shutil.which("eqy"):
+        return False, "eqy is not on PATH"
     text = (folder / row["file"]).read_text()
     module = re.search(r"^module\s+(\w+)", text, re.MULTILINE)
     if not module:
