@@ -22,7 +22,7 @@ set_output_delay -min 0 -clock clk $output_ports
 # The top-level reset is asynchronous and only reaches the two synchronizer flops, which
 # retime its deassertion to clk, so its path to them is false. A unit has no synchronizer
 # and its rst_n is the synchronized reset, timed for recovery and removal like any input.
-set reset_synchronizer [get_cells -quiet -regexp {u_rst_sync[./].*}]
+set reset_synchronizer [get_cells -quiet -regexp {u_rst_sync\..*}]
 if {[llength $reset_synchronizer] > 0} {
   set_false_path -from [get_ports rst_n] -to $reset_synchronizer
 }
