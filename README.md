@@ -94,9 +94,9 @@ Each line is a missed target, a failing test, an unbuilt feature or a known weak
 
 - The fragment table is built and passes its unit tests (``frag_*``) but is not connected in ``cal_fce``. Fragments are classified on their own key, so non-first fragments are classified with zero ports and never receive their first fragment's result. The specification's rules for inner fragments in tunnels, arrival order behind parked fragments and exception write-back are implemented in the unit only.
 - The fragment table unit uses about 10,750 flops (Yosys estimate on the unit), against about 3,000 in the plan. Added to the 29,263 of ``make synth`` it would bring the design to the 40,000 limit. Its per-bank write queues hold whole key and state words and are the place to save.
-- Placement and routing have not been run, so there is no hold, fast corner or post-route timing figure. The synthesis figures predate the last one-line change to ``cal_flow_cache``.
+- ``make pnr`` has not completed on any unit, so there is no hold, fast corner or post-route timing figure. The top assembly from unit abstracts has not been run, and it still needs a floorplan with a pin placement for each unit, because the flow places the pins of a unit on its own. The synthesis figures predate the last one-line change to ``cal_flow_cache``.
 - The coverage and formal targets of the sign-off plan do not exist yet, and the test plan's cover points are printed by the tests but not collected.
-- Mutants are not run in CI. Of 29 rows in ``dv/mutants/mutants.tsv``, 21 are killed, one is proved equivalent by eqy, two survive as test gaps (M12 in the miss tracker, M23 in the fragment table, each with the stimulus that would kill it), and five (hash and registers) have not been run on the current top level. The table was first committed after its runs had started, although it was drawn before them.
+- CI runs the mutants of the parser, the rule search and the update controller only (``make mutants-check``). The flow cache, miss tracker and fragment table join once their own tests have been seen to pass on the current top level. The hash and register rows need ``tb_fce``, whose build alone takes longer than the ten minutes that CI allows for mutants, so they stay with ``make mutants``. Of 29 rows in ``dv/mutants/mutants.tsv``, 21 are killed, one is proved equivalent by eqy, two survive as test gaps (M12 in the miss tracker, M23 in the fragment table, each with the stimulus that would kill it), and five (hash and registers) have not been run on the current top level. The table was first committed after its runs had started, although it was drawn before them.
 - The Zipf trace of ``fce_zipf_order`` touches only about 315 distinct flows in 20,000 headers, far fewer than the 2,048 cache entries, so its hit ratio mostly reflects cold misses. The reference document gives no Zipf exponent or flow population, and 1.0 and 8,192 were chosen.
 - During an insert, a valid way whose key matches the new rule is stale even when a post-update search filled it, so such a flow gets no hits until commit. A per-way epoch bit would avoid this.
 - A flow that keeps merging into a miss entry in every cycle in which its chain would empty keeps that entry from requesting its fill while no update runs. Results stay correct and leave through the chain, but the way stays pending.
