@@ -94,12 +94,12 @@ Every figure below names the target that measured it. The tests print their figu
 | Input stall cycles, Zipf trace with 85% result readiness | none | 2,408 of 20,000 headers | ``make test`` (``fce_zipf_order``) |
 | Rule update commit, largest of 1,000 random commands under 64-byte line-rate traffic | 3,000 cycles or less | 692 cycles | ``make test`` (``fce_rule_update_hitless``) |
 | Rules refused while loading 4,096 random rules over 16 masks | 0 | 0 on three seeds | ``make test`` (``fce_capacity_seed1`` to ``3``, ``search_capacity_seed1`` to ``3``) |
-| Flip-flops outside SRAM macros, without the fragment table | 40,000 or less | 29,263 | ``make synth`` |
-| Worst setup slack at 384 MHz, slow corner, after synthesis, data pins only | 0 ps or more | +505.8 ps | ``make synth`` |
-| Cells and SRAM macros | none | 246,211 cells, 88 macros | ``make synth`` |
+| Flip-flops outside SRAM macros, without the fragment table | 40,000 or less | 29,782 | ``make synth`` |
+| Worst setup slack at 384 MHz, slow corner, after synthesis, data pins only | 0 ps or more | +106.6 ps (``psel`` to ``prdata``) | ``make synth`` |
+| Cells and SRAM macros | none | 255,966 cells, 88 macros | ``make synth`` |
 | Coherence models | no error | both pass (3.76 million and 1.21 million states) | ``make model`` |
 
-The synthesis figures are from one run of ``make synth`` on the design without the fragment table, before the last one-line change to the stale test in ``cal_flow_cache``. Placement, routing and timing after them have not been run.
+The synthesis figures are from one run of ``make synth`` on the design without the fragment table, with every unit kept as its own level. Placement, routing and timing after them have not been run.
 
 
 Known issues
@@ -108,8 +108,8 @@ Known issues
 Each line is a missed target, a failing test, an unbuilt feature or a known weakness, with its reason.
 
 - The fragment table is built and passes its unit tests (``frag_*``) but is not connected in ``cal_fce``. Fragments are classified on their own key, so non-first fragments are classified with zero ports and never receive their first fragment's result. The specification's rules for inner fragments in tunnels, arrival order behind parked fragments and exception write-back are implemented in the unit only.
-- The fragment table unit uses about 10,750 flops (Yosys estimate on the unit), against about 3,000 in the plan. Added to the 29,263 of ``make synth`` it would bring the design to the 40,000 limit. Its per-bank write queues hold whole key and state words and are the place to save.
-- ``make pnr`` has not completed on any unit, so there is no hold, fast corner or post-route timing figure. The top assembly from unit abstracts has not been run, and it still needs a floorplan with a pin placement for each unit, because the flow places the pins of a unit on its own. The synthesis figures predate the last one-line change to ``cal_flow_cache``.
+- The fragment table unit uses about 10,750 flops (Yosys estimate on the unit), against about 3,000 in the plan. Added to the 29,782 of ``make synth`` it would bring the design to the 40,000 limit. Its per-bank write queues hold whole key and state words and are the place to save.
+- ``make pnr`` has not completed on any unit, so there is no hold, fast corner or post-route timing figure. The top assembly from unit abstracts has not been run, and it still needs a floorplan with a pin placement for each unit, because the flow places the pins of a unit on its own.
 - The coverage and formal targets of the sign-off plan do not exist yet, and the test plan's cover points are printed by the tests but not collected.
 - CI runs the mutants of the parser, the rule search and the update controller only (``make mutants-check``). The flow cache, miss tracker and fragment table join once their own tests have been seen to pass on the current top level. The hash and register rows need ``tb_fce``, whose build alone takes longer than the ten minutes that CI allows for mutants, so they stay with ``make mutants``. Of 29 rows in ``dv/mutants/mutants.tsv``, 21 are killed, one is proved equivalent by eqy, two survive as test gaps (M12 in the miss tracker, M23 in the fragment table, each with the stimulus that would kill it), and five (hash and registers) have not been run on the current top level. The table was first committed after its runs had started, although it was drawn before them.
 - The Zipf trace of ``fce_zipf_order`` touches only about 315 distinct flows in 20,000 headers, far fewer than the 2,048 cache entries, so its hit ratio mostly reflects cold misses. The reference document gives no Zipf exponent or flow population, and 1.0 and 8,192 were chosen.
