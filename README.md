@@ -99,6 +99,20 @@ Every figure below names the target that measured it. The tests print their figu
 | Cells and SRAM macros | none | 255,966 cells, 88 macros | ``make synth`` |
 | Coherence models | no error | both pass (3.76 million and 1.21 million states) | ``make model`` |
 
+Per unit, from the same ``make synth`` run (worst setup slack of the paths that end in the unit):
+
+| Unit | Cells | Flip-flops | Macros | Worst setup slack |
+|---|---|---|---|---|
+| ``cal_parser`` | 50,899 | 9,198 | 0 | +1,390.7 ps |
+| ``cal_hash`` | 33,727 | 2,819 | 0 | +1,414.5 ps |
+| ``cal_flow_cache`` | 76,847 | 8,493 | 32 | +1,175.7 ps |
+| ``cal_miss_tracker`` | 27,594 | 4,417 | 0 | +999.1 ps |
+| ``cal_rule_search`` | 35,618 | 2,634 | 56 | +1,161.9 ps |
+| ``cal_update_ctrl`` | 24,763 | 1,117 | 0 | +1,138.5 ps |
+| ``cal_result_arb`` | 1,162 | 214 | 0 | +1,534.4 ps |
+| ``cal_regs`` | 5,337 | 888 | 0 | +790.4 ps |
+| top level (ports, reset synchronizer) | 19 | 2 | 0 | +106.6 ps |
+
 The synthesis figures are from one run of ``make synth`` on the design without the fragment table, with every unit kept as its own level. Placement, routing and timing after them have not been run.
 
 
