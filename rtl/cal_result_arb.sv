@@ -202,15 +202,10 @@ module cal_result_arb
   assign arb_frag_wb_result.exception = port_next.exception;
 
   // EVENTS
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      arb_event_result    <= 1'b0;
-      arb_event_exception <= 1'b0;
-    end else begin
-      arb_event_result    <= res_valid && res_ready;
-      arb_event_exception <= res_valid && res_ready && (res_result.exception != EXC_NONE);
-    end
-  end
+  // Counted in the transfer cycle itself, so that a counter access in that cycle sees the
+  // count from before the transfer, as it does for every other event.
+  assign arb_event_result    = res_valid && res_ready;
+  assign arb_event_exception = res_valid && res_ready && (res_result.exception != EXC_NONE);
 
   assign arb_empty = (fifo_count_q == '0) && !res_valid && !pipe_valid;
 
