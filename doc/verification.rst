@@ -250,4 +250,6 @@ The trace statistics of the Zipf run were a repeat share of 0.452, a median flow
 
 We also checked that the scoreboard can fail. With the model's queue taken from hash bits [7:1] instead of [6:0], ``line_rate`` reports queue mismatches, and with the pseudo-LRU victim of ways 0 and 1 swapped, ``set_conflict`` reports HIT, MISS, FILL, EVICT and SEARCH counts that differ from the RTL.
 
-Two items are not done yet. The model has no fragment table, so fragments are kept out of the random traffic and the case replay, which keeps the tests valid when the table lands. Coverage of the cover points above is not collected.
+Coverage of the cover points above is not collected yet. Fragments stay out of the case replay, because every case frame is sent four times and a repeated fragment overlaps its own series.
+
+The fragment tests (``fce_frag_*``) were added after the run above and are not part of its figures. Their results on the connected fragment table are listed in ``dv/known_failures.txt`` where they fail.
