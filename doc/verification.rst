@@ -600,3 +600,5 @@ We also checked that the scoreboard can fail. With the model's queue taken from 
 The ``counters_*`` tests and the ``prec_*`` case frames came after that run. ``parser_model`` passes with the ``prec_*`` frames, and the model before the cut-header rules fails it on four of them (inner IPv4 and IPv6 headers and an Options header at byte 128, cut by the frame). On the 64-bit counter RTL, ``counters_access`` and ``counters_carry`` pass, and ``counters_write_event`` and ``counters_clear_event`` fail and are listed in ``dv/known_failures.txt``. ``cases`` has not yet been run with the ``prec_*`` frames.
 
 Coverage results are in the Coverage section.
+
+Fragments stay out of the case replay, because every case frame is sent four times and a repeated fragment overlaps its own series.

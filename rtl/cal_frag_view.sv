@@ -40,6 +40,7 @@ module cal_frag_view
   cal_frag_view_t                   read_view;
   cal_frag_view_t                   fresh_view;
   logic             [FRAG_WAYS-1:0] way_named;
+  logic             [FRAG_WAYS-1:0] way_written;
 
   // S7 READ
   // Every fragment without a parser exception looks up its series, and so does a first
@@ -103,13 +104,17 @@ module cal_frag_view
   assign view_set_s8 = view_header_s8.set;
 
   // SERIES COMPARE
+  // The way written in the read cycle is left out here, before the ways are reduced to one
+  // match, because its undefined data could name the series and hide the real match.
   always_comb begin
     read_view = '0;
     for (int unsigned way = 0; way < FRAG_WAYS; way++) begin
-      way_named[way]         = banks_entry[way].name == view_header_s8.name;
+      way_named[way] = banks_entry[way].name == view_header_s8.name;
+      way_written[way] = read_alloc_q && (read_update_q.set == view_header_s8.set)
+          && (read_update_q.way == FRAG_WAY_WIDTH'(way));
       read_view.created[way] = banks_entry[way].created;
       read_view.gen[way]     = banks_entry[way].gen;
-      if (way_named[way] && table_set_valid[way]) begin
+      if (way_named[way] && table_set_valid[way] && !way_written[way]) begin
         read_view.match = 1'b1;
         read_view.way   = FRAG_WAY_WIDTH'(way);
       end

@@ -63,7 +63,7 @@ package cal_pkg;
   localparam int unsigned FRAG_KEY_WIDTH = 2 * IP_ADDR_WIDTH + FRAG_ID_WIDTH + 8 + 8;
   localparam int unsigned FRAG_WAY_WIDTH = 2;
   localparam int unsigned FRAG_INDEX_WIDTH = FRAG_SET_WIDTH + FRAG_WAY_WIDTH;
-  localparam int unsigned FRAG_GEN_WIDTH = 5;
+  localparam int unsigned FRAG_GEN_WIDTH = 12;  // allocations of one entry before a stale tag aliases
 
   // HASHES
   localparam int unsigned HASH_WIDTH = 32;

@@ -5,6 +5,7 @@ localparam longint CAL_FRAG_EDGE_MARGIN = 64;
 // A write-back reaches the series at most this long after the first fragment's result leaves.
 localparam longint CAL_FRAG_WRITEBACK_SLACK = 64;
 localparam longint CAL_FRAG_RELEASE_BOUND = 1024;  // result known to a parked fragment's result
+localparam int CAL_FRAG_SCOPE_MASK = (1 << VNI_WIDTH) - 1;
 
 typedef enum int {
   FRAG_ROUTE_NONE,     // not handled by the table
@@ -23,7 +24,9 @@ typedef struct {
 // ONE SERIES
 class cal_frag_series;
   cal_frag_key_t key;
-  logic [VNI_WIDTH-1:0] scope;
+  // Held as a masked int. Verilator 5.052 passes a 24-bit struct field to a function argument
+  // with the bits above it still attached, so a plain compare of the scope fails.
+  int vni_scope;
   int set;
   int serial;
   longint alloc_cycle;
@@ -47,7 +50,7 @@ class cal_frag_series;
                longint now, int timeout, int prescale);
     longint tick;
     this.key = key;
-    this.scope = scope;
+    vni_scope = int'(scope) & CAL_FRAG_SCOPE_MASK;
     this.set = set;
     this.serial = serial;
     alloc_cycle = now;
@@ -252,7 +255,7 @@ class cal_model_frag;
     prune(now);
     found = -1;
     foreach (entries[index]) begin
-      if (entries[index].key == parse.frag.series && entries[index].scope == parse.frag.vni) begin
+      if (entries[index].key == parse.frag.series && entries[index].vni_scope == (int'(parse.frag.vni) & CAL_FRAG_SCOPE_MASK)) begin
         found = index;
       end
     end
