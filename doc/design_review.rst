@@ -48,8 +48,8 @@ First review
    * - R7
      - A fragment every two cycles fills the single port of the fragment table, so write-backs and the timeout sweep starve and the park pool overflows.
      - medium
-     - Key and state RAM banked by set parity, the first fragment's result in its own RAM, valid and generation in flops, forced slot after 8 cycles for write-backs and sweep reads.
-     - ``frag_dense_same_bank`` and ``frag_dense_mixed_banks`` at the unit level only. The fragment table is not yet connected at the top level.
+     - First adopted as key and state RAM banked by set parity with write queues. The table was later rebuilt with key and state words in register files, whose write port takes the writes decided at D, and the result in its own RAM. Write-backs, releases and sweep reads get a forced slot after 8 cycles (see F1 to F3 below).
+     - ``frag_dense_same_bank`` and ``frag_dense_mixed_banks`` (unit), ``fce_frag_dense`` (top level, release bound printed as ``frag_release_max``).
    * - R8
      - Counting every flop-held structure gives about 42,900 flops against the 40,000 limit.
      - high
@@ -84,7 +84,7 @@ A second reading of the plan against the requirements found the cases below. Not
      - With the inner profile, IPv4 fragments carried each in an unfragmented VxLAN packet are not seen as fragments, because only the outermost IP header is checked. A non-first inner fragment then takes its ports from payload and can match the wrong rule and install a false flow.
      - high
      - The specification marks inner fragments when the outer header is unfragmented and the profile uses inner headers, and the series compare includes the VNI or VSID.
-     - Not built yet (fragment table). Planned in ``doc/verification.rst``.
+     - ``fce_frag_tunnel``.
    * - S2
      - During an insert that matches flow K, a burst of K re-owns the way on every header, because a pending way whose key matches the new rule is always stale. All 32 entries end up on one way and the header that needs a 33rd entry is one of those that must pass D before any entry frees, so the engine hangs.
      - high
@@ -99,7 +99,7 @@ A second reading of the plan against the requirements found the cases below. Not
      - A later fragment gets the series result forwarded at D while an earlier parked fragment waits for the write-back, so it overtakes. A completed series can also be freed while fragments are still parked.
      - high
      - Later fragments queue behind parked ones until the list drains, and the series is kept until then.
-     - Not built yet (fragment table). Rule in the specification.
+     - ``fce_frag_order``.
    * - S5
      - With the L3-only profile and a 4-tuple RSS set, a TCP header past byte 127 raised no exception, so the queue came from bytes outside the window.
      - medium
@@ -109,7 +109,37 @@ A second reading of the plan against the requirements found the cases below. Not
      - A first fragment that ends in an exception has no way to pass its code to parked fragments, which then leave as normal results or wait for the timeout.
      - medium
      - A first fragment with an exception writes back its code, and the series' other fragments receive that code and the exception action.
-     - Not built yet (fragment table). Rule in the specification.
+     - ``fce_frag_exception``.
+
+Fragment table rework
+---------------------
+
+The fragment table was rebuilt to fit the flop limit, with key and state words in register files and no write queues. The new organization and its connection to the engine were given to a reviewer with no part in them, together with the requirements. The reviewer worked cases on paper and confirmed them against the RTL. Nothing was simulated for this review.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 5 40 8 30 17
+
+   * - #
+     - Failing case
+     - Severity
+     - Fix
+     - Covered by
+   * - F1
+     - With a short timeout, a first fragment of series A misses and waits in the tracker with its tag. Other series in the same set take and free the same entry 32 times, by completion, and the 5-bit generation wraps. A later series then holds the entry with the tag's generation, and A's write-back gives that series A's action.
+     - high
+     - The generation is 12 bits, so the entry must be reallocated 4,096 times while one write-back is in flight, which needs more than 8,000 headers at D during that time. No bound on the flight time of a tag has been proven.
+     - Not covered by a test. Listed in the README.
+   * - F2
+     - Two-fragment datagrams whose first fragments hit, one per cycle. Each datagram needs four slots of the single-port result RAM (the allocation write, the write-back read and write, the release read), so at most one fragment every two cycles is sustained, not one per cycle.
+     - medium
+     - None in the RTL. The microarchitecture now states the rate as measured by the design, and no customer target depends on it.
+     - ``fce_frag_dense`` prints the release bound. The rate itself is not measured.
+   * - F3
+     - Series N timed out in way 3 and was allocated again in way 1. A new series is allocated in way 3 in the cycle in which a fragment of N reads the set. If the register file returns the old word of way 3, two ways match N and the reduction picks way 3, whose patch then clears the match, so the fragment gets ``FRAG_SET_FULL`` or opens a second series.
+     - medium
+     - The way written in the read cycle is left out of the compare before the ways are reduced to one match, and the registered name compare decides it.
+     - Not covered by a directed test. The register file model returns random data in that case, so the random tests reach it without aiming at it.
 
 Coherence models
 ----------------

@@ -600,7 +600,7 @@ A first fragment that the table accepts carries its series' index and generation
 
 A first fragment whose series key could be read and whose result is a parser exception other than ``MAC_ERROR`` allocates or finds its series like any first fragment and writes that code back. The series' other fragments then receive the code with ``EXCEPTION_ACTION`` and queue 0. A first fragment with ``MAC_ERROR`` and any non-first fragment with a parser exception leave with their own exception and leave the series unchanged.
 
-Series age in ticks of ``FRAG_PRESCALE`` + 1 cycles. A series older than ``FRAG_TIMEOUT`` ticks is freed, either by a background sweep or when a lookup finds it expired. Each of its parked fragments then leaves with ``FRAG_TIMEOUT``, ``EXCEPTION_ACTION`` and queue 0, and counts once in the ``FRAG_TIMEOUT`` counter. A lookup that finds its series expired treats it as absent. Every allocation of an entry raises its generation count, and a write-back whose generation no longer matches is dropped, which covers a first fragment still in the miss tracker when its series times out.
+Series age in ticks of ``FRAG_PRESCALE`` + 1 cycles. A series older than ``FRAG_TIMEOUT`` ticks is freed, either by a background sweep or when a lookup finds it expired. Each of its parked fragments then leaves with ``FRAG_TIMEOUT``, ``EXCEPTION_ACTION`` and queue 0, and counts once in the ``FRAG_TIMEOUT`` counter. A lookup that finds its series expired treats it as absent. Every allocation of an entry raises its 12-bit generation count, and a write-back whose generation no longer matches is dropped, which covers a first fragment still in the miss tracker when its series times out. The check fails only when the entry is allocated a multiple of 4,096 times while the write-back is in flight.
 
 Registers
 ---------

@@ -130,14 +130,16 @@ A few hazards are closed without queues:
 
 The sweep reads the keys of one set every 16 cycles in a cycle without a lookup, and ways allocated in its read or check cycle are skipped until the next pass. A registered hold request gives the write-back queue, the park release and the sweep their RAM slot. Parked fragments sit in a 64-slot pool with one linked list per series and leave one per cycle through a 2-entry output queue.
 
-A fragment takes one cycle at S8 and at D whatever its set, so the table keeps up with one fragment per cycle. A write-back needs two result RAM slots, one to read the generation and one to write.
+A fragment takes one cycle at S8 and at D whatever its set. The result RAM has a single port, and a first fragment costs it up to four slots (the allocation write at D, the write-back read and write, and the release read of a parked piece), so a stream of short datagrams is limited to about one fragment every two cycles. Denser fragment traffic holds the pipeline. A forced slot costs up to three cycles of D, because the hold request is registered.
 
-With these shapes the wrappers map the table to 35 macros: 24 ``fakeregfile_64x64`` for the key RAM, 10 ``fakeregfile_128x64`` for the state RAM and one ``fakeram7_256x32`` for the result RAM. The unit is synthesized alone with ``python3 syn/synth.py --top cal_frag_table`` and a file list that adds ``cal_pkg.sv``, ``cal_sram_sp.sv`` and ``cal_regfile.sv`` to ``rtl/cal_frag.f``. Its flop count and slack are not yet recorded here.
+The generation is 12 bits. A stale write-back is taken for current only if its entry was allocated 4,096 times while it was in flight, which needs more than 8,000 fragments at D in that time. We have not proven a bound on the flight time of a tag.
+
+With these shapes the wrappers map the table to 35 macros: 24 ``fakeregfile_64x64`` for the key RAM, 10 ``fakeregfile_128x64`` for the state RAM and one ``fakeram_256x64`` for the result RAM. Its cells, flops and slack inside the engine are reported per unit by ``make synth`` and quoted in the README.
 
 Flop budget
 -----------
 
-The limit is 40,000 flops outside SRAM macros. The plan's estimate is below. The synthesized figure is in the README with the make target that measured it.
+The limit is 40,000 flops outside SRAM macros. The plan's estimate is below. It was made before the fragment table, the 64-bit counters and the fragment tags in the miss tracker were built, and the synthesized figures per unit, which replace it, are in the README with the make target that measured them.
 
 .. list-table::
    :header-rows: 1
