@@ -8,7 +8,7 @@ mode prove
 depth 2
 
 [engines]
-smtbmc yices
+smtbmc bitwuzla
 
 [script]
 set0: read_slang -D CAL_FORMAL_WATCH_SET=0 --top cal_cache_state cal_pkg.sv cal_cache_pkg.sv cal_cache_state.sv cal_cache_state_formal.sv

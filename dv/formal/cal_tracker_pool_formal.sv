@@ -20,6 +20,12 @@ module cal_tracker_pool_formal
     input logic release_q
 );
 
+`ifdef CAL_FORMAL_POOL_SLOTS
+  localparam int unsigned SlotsUsed = `CAL_FORMAL_POOL_SLOTS;
+`else
+  localparam int unsigned SlotsUsed = POOL_SLOTS;
+`endif
+
   logic                                     started_q = 1'b0;
   logic [POOL_SLOTS-1:0]                    used_q;  // slots holding a packet
   logic [POOL_SLOTS-1:0]                    linked_q;  // slots with a successor
@@ -75,10 +81,12 @@ module cal_tracker_pool_formal
 
   // ENVIRONMENT
   // The tracker appends only while a slot is counted free, links only behind a used tail that
-  // has no successor yet, and releases only used slots.
+  // has no successor yet, and releases only used slots. Slots are offered lowest first, so
+  // appending only while a slot below SlotsUsed is offered keeps the proof to those slots.
   always_comb begin
     if (rst_n) begin
       assume (!append_valid || (pool_free_count != '0));
+      assume (!append_valid || (32'(pool_free_slot) < SlotsUsed));
       assume (!link_valid || (append_valid && used_q[link_slot] && !linked_q[link_slot]));
       assume (!release_valid || used_q[release_slot]);
       assume (!(link_valid && release_valid && (link_slot == release_slot)));

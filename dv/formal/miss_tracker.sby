@@ -3,7 +3,7 @@ mode bmc
 depth 8
 
 [engines]
-abc bmc3
+smtbmc bitwuzla
 
 [script]
 read_slang --top cal_miss_tracker cal_pkg.sv cal_tracker_pkg.sv cal_tracker_pick.sv cal_tracker_arbiter.sv cal_tracker_pool.sv cal_miss_tracker.sv cal_miss_tracker_formal.sv
