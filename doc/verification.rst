@@ -429,7 +429,7 @@ The same properties are written as concurrent assertions in bound checkers, so e
      - ``cal_tracker_arbiter_sva``
    * - ``tracker_pool``
      - the offered slot is free, free count plus used slots plus a release in flight equals 64, stored links match the appends
-     - full size (64 slots), k-induction depth 2
+     - full RTL with appends restricted to slots 0 to 7, PDR (unbounded)
      - ``cal_tracker_pool_sva``
    * - ``miss_tracker``
      - no slot lost or taken twice, each chain count equals the slots appended to the entry and not released, head and tail are the oldest and newest of them, a chain releases in append order, and the release FIFO keeps count and order
@@ -441,10 +441,10 @@ The same properties are written as concurrent assertions in bound checkers, so e
      - ``cal_cache_state_ref_sva``
    * - ``update_ctrl``
      - from any reachable state, once commands stop and the engine has drained, the controller is back in ``StateIdle`` within 64 cycles
-     - full size with the relocation search cut, PDR (unbounded)
+     - full size, with and without the relocation search cut, PDR (unbounded)
      - ``cal_update_ctrl_progress_sva``
    * - ``result_arb``
-     - a result that enters from the pipeline or the tracker is held exactly once until the port transfers it, FIFO count and pointers agree
+     - a result that enters from the pipeline (flow cache or fragment table), the tracker or the parked fragment release is held exactly once and unchanged until the port transfers it, FIFO count and pointers agree, and a tagged result is written back exactly once, with its own tag and result, in the cycle it enters the port register and only while ``frag_arb_wb_ready`` is high
      - full size (4-entry FIFO), k-induction depth 3
      - ``cal_result_arb_count_sva``
    * - ``regs``
@@ -454,16 +454,18 @@ The same properties are written as concurrent assertions in bound checkers, so e
 
 Notes on the proofs:
 
-* The tracker sizes are package constants, so the miss tracker proof keeps the full RTL and limits the environment instead. Entries and slots are offered lowest first, so allocating only while entry 3 or lower is offered and appending only while slot 7 or lower is offered keeps the proof to those entries and slots.
+* The tracker sizes are package constants, so the miss tracker and pool proofs keep the full RTL and limit the environment instead. Entries and slots are offered lowest first, so allocating only while entry 3 or lower is offered and appending only while slot 7 or lower is offered keeps the proof to those entries and slots. The pool harness takes the slot limit from ``CAL_FORMAL_POOL_SLOTS`` and uses all 64 slots without it (task ``full``).
 * The watched set of ``cache_state`` is a parameter, because a symbolic set index keeps all 512 sets in the cone and the induction did not finish. The pending way count is global and has no proof.
-* In the ``update_ctrl`` proof, the relocation search (``cal_update_reloc``) is cut and its outputs are free, except that it is assumed to finish its reads within eight cycles and to plan at most two moves. The same proof on the full model (task ``full``) did not finish within 15 minutes and is not part of the target.
-* ``result_arb`` and ``regs`` are proved against their ports as they are on the main branch.
+* The ``update_ctrl`` proof runs twice. In task ``cut`` the relocation search (``cal_update_reloc``) is cut and its outputs are free, except that it is assumed to finish its reads within eight cycles and to plan at most two moves. Task ``full`` keeps the relocation search.
+* The ``result_arb`` harness models the pipeline entry from the ports, with the action RAM word in place of the action when ``cache_arb_use_act_ram_s10`` is set and the fragment table result in place of the cache result. It assumes that the flow cache and the fragment table never both have an S10 result, that both stop in the cycle after ``arb_cache_full``, that a released miss or parked fragment holds until taken, and that two sources never offer the same handle in one cycle.
+* The bound checker ``cal_result_arb_count_sva`` counts only the flow cache and tracker sources and has no write-back check. The fragment sources and the write-back are covered by the proof alone.
+* ``regs`` is proved against its ports as they are on the main branch.
 * The round-robin picks inside ``cal_search_probe`` are functions of that module and have no proof.
 
 Proof results
 ~~~~~~~~~~~~~
 
-These results come from ``make formal`` (1,256 seconds in all, three proofs at a time) and, for the depth-8 miss tracker proof and the cut update controller proof, from the same proof files run alone. The host was shared with other builds, where the solvers got about a seventh of a core each, so the times are wall-clock times under that load. A proof that does not report PASS within ``FORMAL_TIMEOUT`` (600 seconds) fails.
+These results come from ``make formal FORMAL_JOBS=2`` (259 seconds in all, two proofs at a time), except the full-size pool proof, which is not part of the target and was run alone from the same proof file. The host was shared with a CI run and a layout, so the times are wall-clock times under that load. A proof that does not report PASS within ``FORMAL_TIMEOUT`` (600 seconds) fails.
 
 .. list-table::
    :header-rows: 1
@@ -476,47 +478,62 @@ These results come from ``make formal`` (1,256 seconds in all, three proofs at a
    * - ``tracker_arbiter`` width 4
      - PDR, unbounded
      - PASS
-     - 6 s
+     - 0 s
    * - ``tracker_arbiter`` width 8
      - PDR, unbounded
      - PASS
-     - 11 s
-   * - ``tracker_pool``
+     - 1 s
+   * - ``tracker_pool``, slots 0 to 7
+     - PDR, unbounded
+     - PASS
+     - 60 s
+   * - ``tracker_pool``, full 64 slots
      - PDR, unbounded
      - FAIL, timed out
      - 600 s
    * - ``miss_tracker``
-     - BMC, depth 8
+     - BMC with bitwuzla, depth 8
      - PASS
-     - 498 s
+     - 25 s
    * - ``cache_state`` set 0
-     - k-induction, depth 2
+     - k-induction with bitwuzla, depth 2
      - PASS
-     - 277 s
+     - 33 s
    * - ``cache_state`` set 257
-     - k-induction, depth 2
+     - k-induction with bitwuzla, depth 2
      - PASS
-     - 374 s
+     - 34 s
    * - ``cache_state`` set 511
-     - k-induction, depth 2
-     - FAIL, timed out
-     - 600 s
+     - k-induction with bitwuzla, depth 2
+     - PASS
+     - 35 s
    * - ``update_ctrl``, relocation search cut
      - PDR, unbounded
-     - FAIL, timed out
-     - 900 s
+     - PASS
+     - 129 s
+   * - ``update_ctrl``, full model
+     - PDR, unbounded
+     - PASS
+     - 163 s
    * - ``result_arb``
-     - k-induction, depth 3
+     - k-induction with bitwuzla, depth 3
      - PASS
-     - 17 s
+     - 5 s
    * - ``regs``
-     - k-induction, depth 6
+     - k-induction with yices, depth 6
      - PASS
-     - 17 s
+     - 3 s
 
-The arbiter at its full width of 32 also passed with PDR, in 404 seconds, which is too slow for the target. The miss tracker proof was first run to depth 16 and had reached only depth 6 when it timed out, so the target now stops at depth 8, which is enough for an entry to be allocated, merged into, answered and released. The pool's base case passes with k-induction at depth 2, but no engine decided its induction step within the limit. Set 511 of ``cache_state`` is the same proof as sets 0 and 257, which took 277 and 374 seconds, and ran out of time behind them. The update controller proof reached 66 PDR frames on the full model and 34 with the relocation search cut before its time ran out, so its progress property is checked only by the bound checker in simulation for now. Yices stalled on the result arbiter, which bitwuzla proves in seconds.
+The arbiter at its full width of 32 also passed with PDR, in 404 seconds, which is too slow for the target.
 
-We checked that the proofs can fail. With the arbiter reduced to a fixed lowest-first pick, the arbiter proof reports the starved request, and with ``take_direct`` no longer waiting for a released result, the result arbiter proof reports the lost pipeline result at step 2.
+Proofs that did not finish within the limit were tried with other engines and sizes, each run alone:
+
+* At the full 64 slots the pool proof (task ``full``) ran out of time with PDR, as listed above. With k-induction on bitwuzla its base case passed at depth 2, but the induction step was still open after three minutes and the run was stopped. Restricted to slots 0 to 15, PDR also ran out of time, so the target proves slots 0 to 7.
+* With bitwuzla the miss tracker proof reaches depth 8 in well under a minute, where abc's BMC had needed 498 seconds. A run to depth 16 with bitwuzla had finished depth 10 after about 450 seconds and ran out of time in step 11, so the target stops at depth 8, which is enough for an entry to be allocated, merged into, answered and released.
+* Bitwuzla proves every watched set of ``cache_state`` in about half a minute, where yices had taken 277 and 374 seconds for sets 0 and 257 and run out of time on set 511.
+* A BMC run of the cut ``update_ctrl`` task with bitwuzla reached only step 22 in 100 seconds. A violation of the 64-cycle bound needs at least 65 steps, so we use PDR alone for this proof.
+
+We checked that the proofs can fail. With the arbiter reduced to a fixed lowest-first pick, the arbiter proof reports the starved request. On copies of the result arbiter, the proof reports a lost parked fragment when ``arb_frag_release_ready`` ignores a waiting released miss, a missing write-back when a tagged result leaves the FIFO without one, and a write-back while ``frag_arb_wb_ready`` is low when the FIFO head no longer waits for it, each at step 2. With the idle bound lowered to 3 cycles, the cut ``update_ctrl`` task fails at step 5, which shows that its environment lets the controller stay busy after the drain starts.
 
 Coverage
 --------
