@@ -4,19 +4,17 @@ Calamansi-FCE
 Calamansi-FCE is a receive flow classification engine for one 200 GbE port, written in SystemVerilog. It takes the first 128 bytes of every frame, one header per cycle at 384 MHz, and returns an action index, a 7-bit RSS queue and an exception code per packet handle. A 4-way, 2,048-entry flow cache carries most lookups. Misses are searched in a 4,096-rule ternary rule store organized as 16 mask groups (tuple space search), and rules can be inserted and deleted over APB4 while traffic runs.
 
 ```
-              +------------+   +----------+   +-----------------+   +--------------+
- hdr_* -----> | cal_parser | ->| cal_hash | ->| cal_flow_cache  | ->|cal_result_arb| ----> res_*
-              |  S0 .. S7  |   |  S8, S9  |   | S8 .. S10 (D)   |   | port register|
-              +------------+   +----------+   +-----------------+   +--------------+
-                                                |  ^       |               ^
-                                   alloc, merge |  | fill  | search        | released
-                                                v  |       v   request     | results
-                                        +------------------+  result  +-----------------+
-                                        | cal_miss_tracker |<---------| cal_rule_search |
-                                        | 32 entries, pool |          | store, actions  |
-                                        +------------------+          +-----------------+
-                                                                               ^
- APB4 <----> cal_regs ------------------------------> cal_update_ctrl ---------+
+ hdr_* --> cal_parser --> cal_hash --> cal_flow_cache (D) -----------------> cal_result_arb --> res_*
+           S0 .. S7       S8, S9        |    ^      |   \                    ^   ^   ^   |
+                                        |    |      |    +-- D handshake     |   |   |   | first
+                                 alloc, |    | fill |        cal_frag_table -+   |   |   | fragment
+                                 merge  v    |      v search  256 series,  <-----|---|---+ write-back
+                                 cal_miss_tracker <--- cal_rule_search  parked   |   |
+                                 32 entries, pool      store, actions   and D    |   |
+                                        |                               results -+   |
+                                        +------------- released results -------------+
+
+ APB4 <--> cal_regs --> cal_update_ctrl --> cal_rule_search, cal_flow_cache (pending rule, scrub)
 ```
 
 Features
@@ -29,8 +27,8 @@ Features
 - Miss tracker with 32 misses in flight and a 64-packet merge pool. Later packets of a missing flow merge and leave in order behind it.
 - Rule search over up to 16 mask groups in two hashed single-port banks, one group probe per cycle, interleaved searches, early stop on group priority bounds, two-level relocation on insert.
 - Rule insert, delete and group mask commands with status codes, and an epoch-based update sequence.
-- APB4 registers and counters (hits, misses, merges, fills, evictions, exceptions, searches, probes, stall cycles). The C register header is ``include/cal_fce_regs.h``.
-- Fragment table (256 series, 4 ways, 8 ranges, 64 parked fragments, timeouts) as a unit with its own testbench. It is not yet connected at the top level (see Known issues).
+- APB4 registers and 64-bit counters (hits, misses, merges, fills, evictions, exceptions, fragment timeouts, headers, results, searches, probes, stall cycles) with a high-word latch per counter and preload by write. The C register header is ``include/cal_fce_regs.h``.
+- Fragment table beside the flow cache at D: 256 series in 64 sets of 4 ways keyed by the 38-byte series key and the tunnel scope, 8 byte ranges per series, 64 parked fragments released in acceptance order, first-fragment result and exception write-back, timeouts with a sweep. Series words are in register file macros, so the table holds few flops.
 
 Layout
 ------
@@ -64,6 +62,8 @@ make lint test elab
 | ``make pnr`` | ASAP7 layout of each unit with the OpenROAD flow and then of ``cal_fce`` from the unit abstracts, with the sign-off figures of each layout, outside CI |
 | ``make mutants`` | the planted-fault runs of ``dv/mutants``, which record their results in the table, outside CI |
 | ``make mutants-check`` | the rows of the units in ``MUTANT_UNITS``, one PASS, FAIL or KNOWN line a row, run by ``.ci/run`` |
+| ``make formal`` | SymbiYosys proofs of the control invariants of the small units in ``dv/formal``, one PASS or FAIL line a proof, outside CI |
+| ``make coverage`` | the regression with Verilator line and functional coverage in its own build folder, reported per unit and per cover bin, outside CI |
 
 Layout
 ------
@@ -121,16 +121,20 @@ Known issues
 
 Each line is a missed target, a failing test, an unbuilt feature or a known weakness, with its reason.
 
-- The fragment table is built and passes its unit tests (``frag_*``) but is not connected in ``cal_fce``. Fragments are classified on their own key, so non-first fragments are classified with zero ports and never receive their first fragment's result. The specification's rules for inner fragments in tunnels, arrival order behind parked fragments and exception write-back are implemented in the unit only.
-- The fragment table unit uses about 10,750 flops (Yosys estimate on the unit), against about 3,000 in the plan. Added to the 29,782 of ``make synth`` it would bring the design to the 40,000 limit. Its per-bank write queues hold whole key and state words and are the place to save.
-- ``make pnr`` has not completed on any unit, so there is no hold, fast corner or post-route timing figure. The top assembly from unit abstracts has not been run, and it still needs a floorplan with a pin placement for each unit, because the flow places the pins of a unit on its own.
-- The coverage and formal targets of the sign-off plan do not exist yet, and the test plan's cover points are printed by the tests but not collected.
-- CI runs the mutants of the parser, the rule search and the update controller only (``make mutants-check``). The flow cache, miss tracker and fragment table join once their own tests have been seen to pass on the current top level. The hash and register rows need ``tb_fce``, whose build alone takes longer than the ten minutes that CI allows for mutants, so they stay with ``make mutants``. Of 29 rows in ``dv/mutants/mutants.tsv``, 21 are killed, one is proved equivalent by eqy, two survive as test gaps (M12 in the miss tracker, M23 in the fragment table, each with the stimulus that would kill it), and five (hash and registers) have not been run on the current top level. The table was first committed after its runs had started, although it was drawn before them.
-- The Zipf trace of ``fce_zipf_order`` touches only about 315 distinct flows in 20,000 headers, far fewer than the 2,048 cache entries, so its hit ratio mostly reflects cold misses. The reference document gives no Zipf exponent or flow population, and 1.0 and 8,192 were chosen.
+- The hit ratio on the capacity trace is 88.6% against the target of 90% (``fce_zipf_capacity``, a known failure). The trace follows the flow statistics of the reference document "Hardware acceleration of traffic classifiers" (chapter on flow caching), and most of its flows are short: 22,809 flows in 200,000 headers, with 22,813 misses. Nearly every miss is the first header of a new flow, so no replacement policy or cache size would reach 90% on this trace, and it says little about replacement. ``fce_zipf_order`` touches only about 315 flows in 20,000 headers, so its 98.4% mostly reflects cold misses.
+- The fragment generation is 12 bits. A first fragment's write-back is taken for current if its entry was allocated a multiple of 4,096 times while the write-back was in flight, and no bound on that flight time has been proven (design review F1). With the earlier 5-bit generation a short timeout made this reachable.
+- The single-port fragment result RAM limits a stream of short fragmented datagrams to about one fragment every two cycles, and each forced fragment slot costs up to three cycles of D (design review F2). The rate is not measured by a test.
+- The fragment table's same-cycle paths (an allocation in the cycle a younger header reads its set, design review F3, and the state forwarded into the head register) are reached only by random tests through the register file model's random read data, with no directed test. No assertion bounds the wait of a write-back for its RAM slot.
+- The ``FRAG_TIMEOUT`` counter event fires when the result arbiter takes a timed-out fragment into the port register, which can be a few cycles before its transfer, so a counter read in between can be one ahead of the transfers seen at the port.
+- The reference model leaves two fragment points to the tests to avoid, because the specification does not settle them: whether a first fragment with a parser exception records its byte range when it fails a range check elsewhere in its series, and whether a last fragment that ends below a recorded range is refused.
+- ``make pnr`` has completed on no unit yet. A layout of ``cal_hash`` was started outside CI. The top assembly from unit abstracts has not been run, and it still needs a floorplan with a pin placement for each unit, because the flow places the pins of a unit on its own.
+- Coverage and formal are not closed. ``make coverage`` has not finished a full run, because the instrumented testbenches take longer to build than the machine allowed, and per-unit figures exist only for the flow cache tests. ``make formal`` passes its eleven proofs, but the merge pool is proved on slots 0 to 7 only: the proof over all 64 slots timed out after 600 s, and the miss tracker is proved to depth 8 only. The concurrent versions of the formal properties in ``dv/sva`` are not yet bound in the testbenches, apart from the update controller's progress check in ``tb_search``, and ``cal_result_arb_count_sva`` still follows only the cache and tracker sources.
+- Wide logic that does no work has been found but not removed: six 328-bit key compares and four buffered keys around the install buffer in ``cal_flow_cache`` (about 2,600 cells and 1,312 flops), and four resident-row Toeplitz hashes in ``cal_update_reloc`` (about 9,000 cells) that a stored alternate row would replace. These counts are estimates from the widths.
+- CI runs the mutants of the parser, the rule search and the update controller only (``make mutants-check``). The flow cache, miss tracker and fragment table join once their rows have been run on the current top level. The hash and register rows need ``tb_fce``, whose build alone takes longer than CI allows for mutants, so they stay with ``make mutants``. Of 28 rows in ``dv/mutants/mutants.tsv``, 21 are killed, one is proved equivalent by eqy, one survives as a test gap (M12 in the miss tracker, with the stimulus that would kill it), and five (hash and registers) have not been run on the current top level. M23 left the table because the fragment table line it changed is gone. The table was first committed after its runs had started, although it was drawn before them.
 - During an insert, a valid way whose key matches the new rule is stale even when a post-update search filled it, so such a flow gets no hits until commit. A per-way epoch bit would avoid this.
 - A flow that keeps merging into a miss entry in every cycle in which its chain would empty keeps that entry from requesting its fill while no update runs. Results stay correct and leave through the chain, but the way stays pending.
 - While an update is in flight MISS counts re-owned ways and FILL leaves out dropped and discarded fills. The specification leaves counts open during an update, and the model bounds MERGE only by HIT.
 - Re-own at D is tested only at the top level, because the cache unit testbench's tracker stand-in has no predecessors. Fills ahead of their install (coherence case 5) are checked only through later hits, because the write order is not visible at the ports.
-- A random parser vector with an inner IP header starting at byte 128 behind an outer IPv6 header with a bad length gives TRUNCATED in the RTL and BAD_IP in the reference model. The case is not in the committed case set and has not been settled against the specification.
-- ``tb_fce`` takes several minutes to compile because one generated C++ file is about 10 MB, which dominates the CI time.
+- In ``cal_regs`` the command valid towards the update controller is not gated by reset. The controller is held in the same reset, so nothing can act on it, but no check covers it.
+- ``tb_fce`` and ``tb_frag`` each take 15 minutes or more to build, because Verilator writes single generated C++ files of 10 to 19 MB. On a machine with two cores CI may come close to its time limit.
 
