@@ -70,7 +70,8 @@ test:
 $(SIM_DIR)/%/sim: FORCE
 	@rm -f $@
 	@mkdir -p $(SIM_DIR)/$*
-	$(VERILATOR) $(SIM_FLAGS) -j $(SIM_BUILD_JOBS) -f dv/$*.f --Mdir $(SIM_DIR)/$* -o sim
+	$(VERILATOR) $(SIM_FLAGS) -j $(SIM_BUILD_JOBS) -MAKEFLAGS "-f $(abspath dv/sim_opt.mk)" \
+	  -f dv/$*.f --Mdir $(SIM_DIR)/$* -o sim
 
 # The memory macros are read from their Liberty views as black boxes, the same way as in synthesis.
 elab:
