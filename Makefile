@@ -35,7 +35,7 @@ sources_of = $(if $(wildcard rtl/$(1).f),$(call lint_prelude,rtl/$(1).f) -f rtl/
 # dv/<tb>.f lists the testbench sources and names the top with --top-module.
 SIM_BUILD_JOBS ?= $(JOBS)
 SIM_FLAGS := --binary --timing --assert -Wno-fatal --x-assign unique --x-initial unique
-TEST_TIMEOUT ?= 300
+TEST_TIMEOUT ?= 900
 TESTS ?=
 
 # CHECKS

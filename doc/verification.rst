@@ -571,7 +571,7 @@ The cover points need ``tb_fce`` and have not been read from a data file yet.
 Status
 ------
 
-Every test in ``dv/tests.list`` was run by ``.ci/run`` (``make lint test elab``) on a clean clone, with the unit checkers bound in ``tb_fce`` and random initial state. All of them pass. The figures below come from that run of ``make test``.
+Every test in ``dv/tests.list`` was run by ``make test`` on a clean clone of the committed engine, fragment table connected, with the unit checkers bound and random initial state. The tests listed in ``dv/known_failures.txt`` fail there: ``zipf_capacity`` on its hit ratio only, ``frag_dense`` on the release bound, and ``frag_miss_timeout`` and ``frag_tunnel`` on testbench faults that are not yet settled. Every other test passes. The figures below come from that run.
 
 .. list-table::
    :header-rows: 1
@@ -586,36 +586,26 @@ Every test in ``dv/tests.list`` was run by ``.ci/run`` (``make lint test elab``)
    * - hit latency, largest
      - 12 cycles
      - ``line_rate``
-   * - hit ratio, Zipf trace on a cold cache
-     - 0.9842
+   * - hit ratio, capacity trace of 23,604 flows in 200,000 headers
+     - 0.8820, target of 0.90 missed
+     - ``zipf_capacity``
+   * - hit ratio, Zipf trace on a cold cache (360 flows)
+     - 0.9820
      - ``zipf_order``
    * - probes per search
-     - 14.24
-     - ``zipf_order``
-   * - hit ratio, flow trace of 22,809 flows, 200,000 headers
-     - 0.8859, target of 0.90 missed
-     - ``zipf_capacity``
-   * - input stall cycles, Zipf trace with 85% result readiness
-     - 2,408 of 20,000 headers
-     - ``zipf_order``
-   * - update commit, largest under 77.5% load
-     - 692 cycles
-     - ``rule_update_hitless``
-   * - rules refused of 4,096
-     - 0 on seeds 1, 2 and 3
-     - ``capacity_seed1`` to ``3``
+     - 14.69 and 15.47
+     - ``zipf_capacity``, ``zipf_order``
+   * - parked fragment to result after the first fragment's result, largest
+     - 2,432 cycles, bound of 1,024 missed
+     - ``frag_dense``
    * - init sweep
      - 4,101 cycles, polled
      - every test
 
-``zipf_capacity`` was added after that run. It was run on its own with the arguments of its ``dv/tests.list`` line and fails on its hit ratio only, as a known failure.
+The update commit figure and the capacity loads are those of the README, from the same run.
 
-The trace statistics of the Zipf run were a repeat share of 0.452, a median flow inter-arrival distance of 9 headers and 92 distinct flows per 512 headers at the 90th percentile, inside the ranges the reference reports. Note that the 20,000 headers touch only 315 distinct flows, far fewer than the 2,048 cache entries, so the hit ratio is set by cold misses and this trace causes few evictions. Evictions and full sets are exercised by ``set_conflict``.
+The trace statistics of the capacity run were F(1) = 0.438, F(5) = 0.801, a median distance of 2 headers and 102 distinct flows per 512 headers at the 90th percentile, inside the ranges above. The Zipf flow-order run touched only 360 distinct flows, far fewer than the 2,048 cache entries, so its hit ratio is set by cold misses. Evictions and full sets are exercised by ``set_conflict`` and ``zipf_capacity``.
 
-We also checked that the scoreboard can fail. With the model's queue taken from hash bits [7:1] instead of [6:0], ``line_rate`` reports queue mismatches, and with the pseudo-LRU victim of ways 0 and 1 swapped, ``set_conflict`` reports HIT, MISS, FILL, EVICT and SEARCH counts that differ from the RTL.
+We also checked that the scoreboard can fail. With the model's queue taken from hash bits [7:1] instead of [6:0], ``line_rate`` reports queue mismatches, and with the pseudo-LRU victim of ways 0 and 1 swapped, ``set_conflict`` reports HIT, MISS, FILL, EVICT and SEARCH counts that differ from the RTL. ``parser_model`` fails on four ``prec_*`` frames with the model from before the cut-header rules.
 
-The ``counters_*`` tests and the ``prec_*`` case frames came after that run. ``parser_model`` passes with the ``prec_*`` frames, and the model before the cut-header rules fails it on four of them (inner IPv4 and IPv6 headers and an Options header at byte 128, cut by the frame). On the 64-bit counter RTL, ``counters_access`` and ``counters_carry`` pass, and ``counters_write_event`` and ``counters_clear_event`` fail and are listed in ``dv/known_failures.txt``. ``cases`` has not yet been run with the ``prec_*`` frames.
-
-Coverage results are in the Coverage section.
-
-Fragments stay out of the case replay, because every case frame is sent four times and a repeated fragment overlaps its own series.
+Fragments stay out of the case replay, because every case frame is sent four times and a repeated fragment overlaps its own series. Coverage results are in the Coverage section.

@@ -89,45 +89,50 @@ Every figure below names the target that measured it. The tests print their figu
 |---|---|---|---|
 | Input stall cycles, all-hit 64-byte stream at 77.5% and at 100% of cycles | 0 | 0 and 0 | ``make test`` (``fce_line_rate``) |
 | Hit latency, largest | 12 cycles or less | 12 cycles | ``make test`` (``fce_line_rate``) |
-| Hit ratio on the testbench's Zipf trace, cold cache | 90% or more | 98.4% | ``make test`` (``fce_zipf_order``) |
-| Probes per search, Zipf trace | none | 14.2 | ``make test`` (``fce_zipf_order``) |
-| Input stall cycles, Zipf trace with 85% result readiness | none | 2,408 of 20,000 headers | ``make test`` (``fce_zipf_order``) |
-| Rule update commit, largest of 1,000 random commands under 64-byte line-rate traffic | 3,000 cycles or less | 692 cycles | ``make test`` (``fce_rule_update_hitless``) |
+| Hit ratio on the capacity trace (23,604 flows, 200,000 headers) | 90% or more | 88.2%, missed | ``make test`` (``fce_zipf_capacity``) |
+| Hit ratio on the Zipf flow-order trace, cold cache (360 flows) | none | 98.2% | ``make test`` (``fce_zipf_order``) |
+| Probes per search, capacity trace and Zipf trace | none | 14.7 and 15.5 | ``make test`` (``fce_zipf_capacity``, ``fce_zipf_order``) |
+| Input stall cycles with 85% result readiness | none | 137,342 in 200,000 headers, 2,558 in 20,000 | ``make test`` (``fce_zipf_capacity``, ``fce_zipf_order``) |
+| Parked fragment released after its first fragment's result, largest, dense stream | 1,024 cycles (test plan) | 2,432 cycles, missed | ``make test`` (``fce_frag_dense``) |
+| Rule update commit, largest of 1,000 random commands under 64-byte line-rate traffic | 3,000 cycles or less | 758 cycles | ``make test`` (``fce_rule_update_hitless``) |
 | Rules refused while loading 4,096 random rules over 16 masks | 0 | 0 on three seeds | ``make test`` (``fce_capacity_seed1`` to ``3``, ``search_capacity_seed1`` to ``3``) |
-| Flip-flops outside SRAM macros, without the fragment table | 40,000 or less | 29,782 | ``make synth`` |
-| Worst setup slack at 384 MHz, slow corner, after synthesis, data pins only | 0 ps or more | +106.6 ps (``psel`` to ``prdata``) | ``make synth`` |
-| Cells and SRAM macros | none | 255,966 cells, 88 macros | ``make synth`` |
+| Flip-flops outside SRAM macros | 40,000 or less | 37,033 | ``make synth`` |
+| Worst setup slack at 384 MHz, slow corner, after synthesis, data pins only | 0 ps or more | -418.3 ps, missed (fragment table decision at D, see Known issues) | ``make synth`` |
+| Cells and SRAM macros | none | 345,984 cells, 123 macros | ``make synth`` |
+| Formal proofs | every proof decided | 11 of 11 pass, the merge pool on 8 of its 64 slots | ``make formal`` |
 | Coherence models | no error | both pass (3.76 million and 1.21 million states) | ``make model`` |
 
 Per unit, from the same ``make synth`` run (worst setup slack of the paths that end in the unit):
 
 | Unit | Cells | Flip-flops | Macros | Worst setup slack |
 |---|---|---|---|---|
-| ``cal_parser`` | 50,899 | 9,198 | 0 | +1,390.7 ps |
-| ``cal_hash`` | 33,727 | 2,819 | 0 | +1,414.5 ps |
-| ``cal_flow_cache`` | 76,847 | 8,493 | 32 | +1,175.7 ps |
-| ``cal_miss_tracker`` | 27,594 | 4,417 | 0 | +999.1 ps |
-| ``cal_rule_search`` | 35,618 | 2,634 | 56 | +1,161.9 ps |
-| ``cal_update_ctrl`` | 24,763 | 1,117 | 0 | +1,138.5 ps |
-| ``cal_result_arb`` | 1,162 | 214 | 0 | +1,534.4 ps |
-| ``cal_regs`` | 5,337 | 888 | 0 | +790.4 ps |
-| top level (ports, reset synchronizer) | 19 | 2 | 0 | +106.6 ps |
+| ``cal_parser`` | 50,693 | 9,194 | 0 | +1,325.9 ps |
+| ``cal_hash`` | 33,727 | 2,819 | 0 | +1,388.1 ps |
+| ``cal_flow_cache`` | 75,943 | 8,514 | 32 | +262.0 ps |
+| ``cal_frag_table`` | 76,347 | 4,994 | 35 | -418.3 ps (837 of 7,555 endpoints) |
+| ``cal_miss_tracker`` | 34,568 | 5,803 | 0 | -53.6 ps (489 of 5,803 endpoints) |
+| ``cal_rule_search`` | 35,850 | 2,634 | 56 | +168.4 ps |
+| ``cal_update_ctrl`` | 24,763 | 1,117 | 0 | +73.3 ps |
+| ``cal_result_arb`` | 1,856 | 300 | 0 | +1,450.4 ps |
+| ``cal_regs`` | 12,216 | 1,656 | 0 | +120.6 ps |
+| top level (ports, reset synchronizer) | 21 | 2 | 0 | -195.9 ps (``psel`` to ``prdata``) |
 
-The synthesis figures are from one run of ``make synth`` on the design without the fragment table, with every unit kept as its own level. Placement, routing and timing after them have not been run.
-
+The synthesis figures are from one run of ``make synth`` on the engine as committed, with every unit kept as its own level. Placement, routing and timing after them have not been run.
 
 Known issues
 ------------
 
 Each line is a missed target, a failing test, an unbuilt feature or a known weakness, with its reason.
 
-- The hit ratio on the capacity trace is 88.6% against the target of 90% (``fce_zipf_capacity``, a known failure). The trace follows the flow statistics of the reference document "Hardware acceleration of traffic classifiers" (chapter on flow caching), and most of its flows are short: 22,809 flows in 200,000 headers, with 22,813 misses. Nearly every miss is the first header of a new flow, so no replacement policy or cache size would reach 90% on this trace, and it says little about replacement. ``fce_zipf_order`` touches only about 315 flows in 20,000 headers, so its 98.4% mostly reflects cold misses.
+- The hit ratio on the capacity trace is 88.2% against the target of 90% (``fce_zipf_capacity``, a known failure). The trace follows the flow statistics of the reference document "Hardware acceleration of traffic classifiers" (chapter on flow caching), and most of its flows are short: 23,604 flows in 200,000 headers, with about as many misses. Nearly every miss is the first header of a new flow, so no replacement policy or cache size would reach 90% on this trace, and it says little about replacement. ``fce_zipf_order`` touches only 360 flows in 20,000 headers, so its 98.2% mostly reflects cold misses.
+- Setup timing after synthesis is missed by 418.3 ps at the slow corner (``make synth``). The failing paths start at the fragment table's D register (``decide_set_d``) and run through its range and set checks into the bypass decision, the cache's pop and the pipeline hold, ending in the fragment result RAM, the miss tracker's chain counts and other flops that the hold enables. The decision has to move a cycle earlier or the hold has to be taken from a flop, as the cache's own hold is. The APB read path from ``psel`` and ``paddr`` to ``prdata`` also fails, by 195.9 ps, because the 64-bit counters widened the read multiplexer and the read data is combinational within the access cycle.
+- Three fragment tests fail and are listed in ``dv/known_failures.txt``. ``fce_frag_dense`` releases a parked fragment 2,432 cycles after its first fragment's result, past the test plan's bound of 1,024 cycles, which points at the write-back and release slots of the single-port result RAM. ``fce_frag_miss_timeout`` sends lookups into the window where the model cannot decide a timeout, and ``fce_frag_tunnel`` fails on the model's series match for inner fragments with a nonzero VNI. Both are testbench faults that are not yet settled, so inner fragments in tunnels and a timeout with the first fragment still in the miss tracker are not yet checked at the top level.
 - The fragment generation is 12 bits. A first fragment's write-back is taken for current if its entry was allocated a multiple of 4,096 times while the write-back was in flight, and no bound on that flight time has been proven (design review F1). With the earlier 5-bit generation a short timeout made this reachable.
 - The single-port fragment result RAM limits a stream of short fragmented datagrams to about one fragment every two cycles, and each forced fragment slot costs up to three cycles of D (design review F2). The rate is not measured by a test.
 - The fragment table's same-cycle paths (an allocation in the cycle a younger header reads its set, design review F3, and the state forwarded into the head register) are reached only by random tests through the register file model's random read data, with no directed test. No assertion bounds the wait of a write-back for its RAM slot.
 - The ``FRAG_TIMEOUT`` counter event fires when the result arbiter takes a timed-out fragment into the port register, which can be a few cycles before its transfer, so a counter read in between can be one ahead of the transfers seen at the port.
 - The reference model leaves two fragment points to the tests to avoid, because the specification does not settle them: whether a first fragment with a parser exception records its byte range when it fails a range check elsewhere in its series, and whether a last fragment that ends below a recorded range is refused.
-- ``make pnr`` has completed on no unit yet. A layout of ``cal_hash`` was started outside CI. The top assembly from unit abstracts has not been run, and it still needs a floorplan with a pin placement for each unit, because the flow places the pins of a unit on its own.
+- ``make pnr`` has completed on no unit yet. A layout of ``cal_hash`` (34,889 cells, 41% utilization after detailed placement) reached detailed routing and was stopped there, at 60% of an iteration with 5,169 violations, so it gave no sign-off figure. The top assembly from unit abstracts has not been run, and it still needs a floorplan with a pin placement for each unit, because the flow places the pins of a unit on its own.
 - Coverage and formal are not closed. ``make coverage`` has not finished a full run, because the instrumented testbenches take longer to build than the machine allowed, and per-unit figures exist only for the flow cache tests. ``make formal`` passes its eleven proofs, but the merge pool is proved on slots 0 to 7 only: the proof over all 64 slots timed out after 600 s, and the miss tracker is proved to depth 8 only. The concurrent versions of the formal properties in ``dv/sva`` are not yet bound in the testbenches, apart from the update controller's progress check in ``tb_search``, and ``cal_result_arb_count_sva`` still follows only the cache and tracker sources.
 - Wide logic that does no work has been found but not removed: six 328-bit key compares and four buffered keys around the install buffer in ``cal_flow_cache`` (about 2,600 cells and 1,312 flops), and four resident-row Toeplitz hashes in ``cal_update_reloc`` (about 9,000 cells) that a stored alternate row would replace. These counts are estimates from the widths.
 - CI runs the mutants of the parser, the rule search and the update controller only (``make mutants-check``). The flow cache, miss tracker and fragment table join once their rows have been run on the current top level. The hash and register rows need ``tb_fce``, whose build alone takes longer than CI allows for mutants, so they stay with ``make mutants``. Of 28 rows in ``dv/mutants/mutants.tsv``, 21 are killed, one is proved equivalent by eqy, one survives as a test gap (M12 in the miss tracker, with the stimulus that would kill it), and five (hash and registers) have not been run on the current top level. M23 left the table because the fragment table line it changed is gone. The table was first committed after its runs had started, although it was drawn before them.
