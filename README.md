@@ -100,6 +100,7 @@ Every figure below names the target that measured it. The tests print their figu
 | Worst setup slack at 384 MHz, slow corner, after synthesis, data pins only | 0 ps or more | -418.3 ps, missed (fragment table decision at D, see Known issues) | ``make synth`` |
 | Cells and SRAM macros | none | 345,984 cells, 123 macros | ``make synth`` |
 | Formal proofs | every proof decided | 11 of 11 pass, the merge pool on 8 of its 64 slots | ``make formal`` |
+| Mutants of the parser, rule search and update controller (deliberate test bugs in copies) | every row killed or listed | 12 of 12 killed | ``make mutants-check`` |
 | Coherence models | no error | both pass (3.76 million and 1.21 million states) | ``make model`` |
 
 Per unit, from the same ``make synth`` run (worst setup slack of the paths that end in the unit):
