@@ -469,6 +469,12 @@ module tb_tracker;
   logic                            pred_candidate_valid_q;
   logic        [MISS_ID_WIDTH-1:0] pred_candidate_q;
 
+  // FREE ENTRY OFFER
+  localparam int unsigned OfferCycles = 3;  // from the free to the offer, with a cycle spare
+  bit                              offer_held_q;
+  logic        [MISS_ID_WIDTH-1:0] offer_entry_q;
+  int unsigned                     entry_free_cycles      [   MISS_ENTRIES];
+
   assign cache_tracker_alloc_pred_valid_d = pred_mode && pred_candidate_valid_q;
   assign cache_tracker_alloc_pred_d       = pred_candidate_q;
 
@@ -514,6 +520,10 @@ module tb_tracker;
       res_blocked = 1'b0;
       wb_seen = 1'b0;
       last_progress = cycle;
+      offer_held_q = 1'b0;
+      for (int unsigned entry = 0; entry < MISS_ENTRIES; entry++) begin
+        entry_free_cycles[entry] = 0;
+      end
     end else begin
       // Counter events
       dut_hits += int'(cache_event_hit);
@@ -544,6 +554,26 @@ module tb_tracker;
         end
         check(tracker_update_epoch_busy == busy, $sformatf(
               "epoch busy %b, entries show %b", tracker_update_epoch_busy, busy));
+      end
+
+      // Free entry offer
+      // An offer is withdrawn only by the alloc that takes it, and an entry that has been free
+      // for a few cycles must be on offer, because a miss at D waits for it otherwise.
+      if (offer_held_q) begin
+        check(tracker_cache_entry_avail && (tracker_cache_free_entry == offer_entry_q), $sformatf(
+              "offered entry %0d withdrawn without an alloc, now avail %0b entry %0d",
+              offer_entry_q, tracker_cache_entry_avail, tracker_cache_free_entry));
+      end
+      offer_held_q  = tracker_cache_entry_avail && !cache_tracker_alloc_valid_d;
+      offer_entry_q = tracker_cache_free_entry;
+      begin
+        automatic bit settled = 1'b0;
+        for (int unsigned entry = 0; entry < MISS_ENTRIES; entry++) begin
+          entry_free_cycles[entry] = entry_live[entry] ? 0 : entry_free_cycles[entry] + 1;
+          settled |= entry_free_cycles[entry] > OfferCycles;
+        end
+        check(!settled || tracker_cache_entry_avail,
+              "an entry has been free for a while and none is offered");
       end
       if (tracker_arb_valid && arb_tracker_ready) begin
         automatic logic [HANDLE_WIDTH-1:0] handle = tracker_arb_result.handle;
@@ -1011,6 +1041,47 @@ module tb_tracker;
           "drain race reached %0d merges and %0d other hits", dut_merges, dut_hits - dut_merges));
   endtask
 
+  // Slow searches hold every entry but one, and each round a new miss arrives a little later,
+  // so the last entry sits on offer through idle cycles before an alloc takes it.
+  task automatic test_last_entry();
+    gap_percent   = 0;
+    ready_percent = 100;
+    for (int unsigned round = 0; round < 12; round++) begin
+      int unsigned flows[$];
+      int unsigned waited = 0;
+      delay_min = 500;
+      delay_max = 500;
+      for (int unsigned count = 0; count < MISS_ENTRIES; count++) begin
+        flows.push_back(new_flow(CACHE_SET_WIDTH'(count * 13 + round * 5 + 1)));
+      end
+      for (int unsigned count = 0; count < MISS_ENTRIES - 1; count++) begin
+        send(flows[count]);
+      end
+      while (searches.size() < MISS_ENTRIES - 1 && waited < 300) begin
+        @(posedge clk);
+        waited++;
+      end
+      check(searches.size() == MISS_ENTRIES - 1, $sformatf(
+            "last entry round %0d: %0d searches open, expected %0d", round, searches.size(),
+            MISS_ENTRIES - 1));
+
+      repeat (1 + round * 7) @(posedge clk);
+      check(tracker_cache_entry_avail, $sformatf("last entry round %0d: no entry offered", round));
+      delay_min = 1;
+      delay_max = 4;
+      send(flows[MISS_ENTRIES-1]);
+      waited = 0;
+      while (searches.size() < MISS_ENTRIES && waited < 40) begin
+        @(posedge clk);
+        waited++;
+      end
+      check(searches.size() == MISS_ENTRIES, $sformatf(
+            "last entry round %0d: the miss did not take the free entry", round));
+      wait_idle();
+    end
+    check_drained("last entry");
+  endtask
+
   // Reset in mid traffic, then a clean run from the reset state
   task automatic test_reset();
     int unsigned flows[$];
@@ -1113,6 +1184,7 @@ module tb_tracker;
       "reset":      test_reset();
       "pred":       test_pred();
       "drain_race": test_drain_race();
+      "last_entry": test_last_entry();
       default:      $fatal(1, "ERROR unknown test %s", test_name);
     endcase
 
