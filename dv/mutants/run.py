@@ -68,13 +68,33 @@ def prepare(folder):
     (folder / "Makefile").symlink_to(SNAPSHOT / "Makefile")
 
 
-def build(folder, bench, jobs):
+def compiler_cache():
+    """Environment that sends the C++ of every copy through one ccache, when it is installed.
+    Paths are taken relative to build/mutants/, so a file that Verilator writes the same in two
+    copies compiles once."""
+    if not shutil.which("ccache"):
+        return None
+    environment = dict(os.environ)
+    environment.update({
+        "OBJCACHE": "ccache",
+        "CCACHE_DIR": str(WORK / "ccache"),
+        "CCACHE_BASEDIR": str(WORK),
+        "CCACHE_NOHASHDIR": "1",
+        "CCACHE_MAXSIZE": "8G",
+        "CCACHE_SLOPPINESS": "pch_defines,time_macros,include_file_mtime,include_file_ctime",
+    })
+    return environment
+
+
+def build(folder, bench, jobs, environment=None):
     log = folder / f"build-{bench.replace('/', '-')}.log"
+    start = time.monotonic()
     with log.open("w") as handle:
         status = subprocess.run(
             ["make", "--no-print-directory", f"SIM_BUILD_JOBS={jobs}", f"build/sim/{bench}/sim"],
-            cwd=folder, stdout=handle, stderr=subprocess.STDOUT)
-    return status.returncode == 0, log
+            cwd=folder, stdout=handle, stderr=subprocess.STDOUT, env=environment)
+    seconds = time.monotonic() - start
+    return status.returncode == 0, log, seconds
 
 
 def simulate(folder, name, bench, plusargs, timeout):
@@ -154,7 +174,10 @@ def prove(folder, row):
         files = " ".join(str(root / name) for name in sources)
         sections.append(f"[{side}]\nread_slang --top {top} {files}\n"
                         f"prep -top {top}\n")
-    sections.append("[strategy sat]\nuse sat\ndepth 5\n")
+    # A module without flops needs no unrolling, and five steps of its largest partition
+    # take minutes.
+    depth = 5 if re.search(r"\balways_ff\b", text) else 1
+    sections.append(f"[strategy sat]\nuse sat\ndepth {depth}\n")
     (work / "mutant.eqy").write_text("\n".join(sections))
     with (work / "eqy.log").open("w") as handle:
         status = subprocess.run(["eqy", "-f", "mutant.eqy"], cwd=work, stdout=handle,
@@ -172,7 +195,7 @@ def run_row(row, tests, baseline, options):
     prepare(folder)
     plant(folder, row, number)
     moved = f"line moved from {row['line']}, " if str(number) != row["line"] else ""
-    built, log = build(folder, bench, options.build_jobs)
+    built, log, build_seconds = build(folder, bench, options.build_jobs, options.environment)
     if not built:
         # Only an error in the mutated file removes the row, anything else is a broken run.
         if row["file"] in log.read_text(errors="replace"):
@@ -184,11 +207,37 @@ def run_row(row, tests, baseline, options):
     if not options.keep:
         shutil.rmtree(folder / "build", ignore_errors=True)
     result = {"fail": "killed", "pass": "survived", "timeout": "timeout"}[outcome]
-    detail = f"{moved}{detail} ({seconds:.0f} s)"
+    detail = f"{moved}{detail} ({seconds:.0f} s, build {build_seconds:.0f} s)"
     if result == "survived" and row["note"].startswith("equivalent:"):
         proved, where = prove(folder, row)
         detail += f", {'eqy proves it equivalent' if proved else 'eqy finds no equivalence'}, {where}"
     return result, detail, str(number)
+
+
+def prove_rows(selected):
+    """The eqy proof alone of every selected row noted as equivalent."""
+    failed = 0
+    for row in selected:
+        if not row["note"].startswith("equivalent:"):
+            continue
+        name = f"mutant-{row['id']}-eqy"
+        number = locate(row)
+        if number is None:
+            failed += 1
+            print(f"FAIL {name}, line gone from {row['file']}")
+            continue
+        folder = WORK / row["id"]
+        prepare(folder)
+        plant(folder, row, number)
+        start = time.monotonic()
+        proved, where = prove(folder, row)
+        seconds = time.monotonic() - start
+        if proved:
+            print(f"PASS {name} proved equivalent in {seconds:.0f} s, {where}")
+        else:
+            failed += 1
+            print(f"FAIL {name} not proved in {seconds:.0f} s, {where}")
+    return 1 if failed else 0
 
 
 def report(selected):
@@ -226,8 +275,13 @@ def main():
     parser.add_argument("--units", default="", help="units, all units if empty")
     parser.add_argument("--check", action="store_true",
                         help="print one PASS, FAIL or KNOWN line a row and leave the table as it is")
+    parser.add_argument("--prove", action="store_true",
+                        help="only rerun the eqy proof of each row noted as equivalent")
+    parser.add_argument("--no-cache", action="store_true", help="compile without ccache")
     parser.add_argument("--table", type=Path, default=draw.TABLE)
     options = parser.parse_args()
+    options.environment = None if options.no_cache else compiler_cache()
+    started = time.monotonic()
 
     table = options.table.resolve()
     rows, comments = draw.read_table(table)
@@ -241,6 +295,10 @@ def main():
         sys.exit(f"no row of {table} matches the ids and units given")
     take_snapshot()
     tests = read_tests()
+    if options.prove:
+        return prove_rows(selected)
+    print(f"NOTE C++ compiled {'through ccache' if options.environment else 'without ccache'}",
+          flush=True)
 
     # Rows whose test cannot run yet
     runnable = []
@@ -260,8 +318,13 @@ def main():
     prepare(base)
     benches = sorted({tests[row["test"]][0] for row in runnable})
     with concurrent.futures.ThreadPoolExecutor(max_workers=options.jobs) as pool:
-        built = dict(zip(benches, pool.map(
-            lambda bench: build(base, bench, options.build_jobs)[0], benches)))
+        builds = dict(zip(benches, pool.map(
+            lambda bench: build(base, bench, options.build_jobs, options.environment), benches)))
+    built = {}
+    for bench, (success, log, seconds) in builds.items():
+        print(f"BASELINE build {bench} {'ok' if success else 'failed'} {seconds:.0f} s, "
+              f"log {log.relative_to(ROOT)}", flush=True)
+        built[bench] = success
     names = sorted({row["test"] for row in runnable})
     with concurrent.futures.ThreadPoolExecutor(max_workers=options.jobs) as pool:
         outcomes = dict(zip(names, pool.map(
@@ -286,6 +349,9 @@ def main():
             row["result"], row["detail"], row["line"] = future.result()
             print(f"{row['id']} {row['result']} {row['detail']}", flush=True)
 
+    print(f"MUTANTS {len(runnable)} rows run in {time.monotonic() - started:.0f} s", flush=True)
+    if options.environment:
+        subprocess.run(["ccache", "--show-stats"], env=options.environment)
     if options.check:
         return report(selected)
 
