@@ -263,6 +263,7 @@ def report(selected):
 
 
 def main():
+    global WORK, SNAPSHOT
     parser = argparse.ArgumentParser(
         description="Plant each mutant of the table in a copy of rtl/ and run its test there.")
     parser.add_argument("--jobs", type=int, default=4, help="mutants run at once")
@@ -278,8 +279,12 @@ def main():
     parser.add_argument("--prove", action="store_true",
                         help="only rerun the eqy proof of each row noted as equivalent")
     parser.add_argument("--no-cache", action="store_true", help="compile without ccache")
+    parser.add_argument("--work", type=Path, default=WORK,
+                        help="folder of the copies, separate for runs side by side")
     parser.add_argument("--table", type=Path, default=draw.TABLE)
     options = parser.parse_args()
+    WORK = options.work.resolve()
+    SNAPSHOT = WORK / "snapshot"
     options.environment = None if options.no_cache else compiler_cache()
     started = time.monotonic()
 
@@ -355,7 +360,10 @@ def main():
     if options.check:
         return report(selected)
 
-    # Table
+    # Table, read again because a run of other units may have written it meanwhile
+    rows, comments = draw.read_table(table)
+    done = {row["id"]: row for row in selected}
+    rows = [done.get(row["id"], row) for row in rows]
     kept = []
     for row in rows:
         if row["result"] == "removed":
