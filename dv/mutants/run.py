@@ -174,10 +174,7 @@ def prove(folder, row):
         files = " ".join(str(root / name) for name in sources)
         sections.append(f"[{side}]\nread_slang --top {top} {files}\n"
                         f"prep -top {top}\n")
-    # A module without flops needs no unrolling, and five steps of its largest partition
-    # take minutes.
-    depth = 5 if re.search(r"\balways_ff\b", text) else 1
-    sections.append(f"[strategy sat]\nuse sat\ndepth {depth}\n")
+    sections.append("[strategy sat]\nuse sat\ndepth 5\n")
     (work / "mutant.eqy").write_text("\n".join(sections))
     with (work / "eqy.log").open("w") as handle:
         status = subprocess.run(["eqy", "-f", "mutant.eqy"], cwd=work, stdout=handle,
