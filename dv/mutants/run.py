@@ -211,6 +211,23 @@ def run_row(row, tests, baseline, options):
     return result, detail, str(number)
 
 
+def save(table, finished):
+    """Write the finished rows into the table, read again because a run of other units may have
+    written it meanwhile. A removed row leaves the table with a comment line."""
+    rows, comments = draw.read_table(table)
+    done = {row["id"]: row for row in finished}
+    kept = []
+    for row in rows:
+        row = done.get(row["id"], row)
+        if row["result"] == "removed":
+            comments.append(f"# removed {row['id']} ({row['detail']}): {row['file']}:{row['line']} "
+                            f"{row['operator']} | {row['old']} | {row['new']}")
+        else:
+            kept.append(row)
+    draw.write_table(kept, comments, table)
+    return kept
+
+
 def prove_rows(selected):
     """The eqy proof alone of every selected row noted as equivalent."""
     failed = 0
@@ -342,14 +359,18 @@ def main():
             row["result"] = "not-run"
             row["detail"] = f"{row['test']} fails without a mutant: {outcomes[row['test']][1]}"
     runnable = [row for row in runnable if row["test"] in baseline]
+    if not options.check:
+        save(table, [row for row in selected if row not in runnable])
 
-    # Mutants
+    # Mutants, each saved as it ends so that a stopped run keeps what it finished
     with concurrent.futures.ThreadPoolExecutor(max_workers=options.jobs) as pool:
         futures = {pool.submit(run_row, row, tests, baseline, options): row for row in runnable}
         for future in concurrent.futures.as_completed(futures):
             row = futures[future]
             row["result"], row["detail"], row["line"] = future.result()
             print(f"{row['id']} {row['result']} {row['detail']}", flush=True)
+            if not options.check:
+                save(table, [row])
 
     print(f"MUTANTS {len(runnable)} rows run in {time.monotonic() - started:.0f} s", flush=True)
     if options.environment:
@@ -357,18 +378,7 @@ def main():
     if options.check:
         return report(selected)
 
-    # Table, read again because a run of other units may have written it meanwhile
-    rows, comments = draw.read_table(table)
-    done = {row["id"]: row for row in selected}
-    rows = [done.get(row["id"], row) for row in rows]
-    kept = []
-    for row in rows:
-        if row["result"] == "removed":
-            comments.append(f"# removed {row['id']} ({row['detail']}): {row['file']}:{row['line']} "
-                            f"{row['operator']} | {row['old']} | {row['new']}")
-        else:
-            kept.append(row)
-    draw.write_table(kept, comments, table)
+    kept = save(table, selected)
 
     # Summary
     counts = {}
