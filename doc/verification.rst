@@ -535,6 +535,152 @@ Proofs that did not finish within the limit were tried with other engines and si
 
 We checked that the proofs can fail. With the arbiter reduced to a fixed lowest-first pick, the arbiter proof reports the starved request. On copies of the result arbiter, the proof reports a lost parked fragment when ``arb_frag_release_ready`` ignores a waiting released miss, a missing write-back when a tagged result leaves the FIFO without one, and a write-back while ``frag_arb_wb_ready`` is low when the FIFO head no longer waits for it, each at step 2. With the idle bound lowered to 3 cycles, the cut ``update_ctrl`` task fails at step 5, which shows that its environment lets the controller stay busy after the drain starts.
 
+Mutants
+-------
+
+``dv/mutants/mutants.tsv`` holds one-line faults that are planted in the RTL on purpose, to find out whether the tests notice them. They are deliberate test bugs and never a variant of the design. Each row gives the unit, the file and line, the operator, the old and the new text, and the test that must catch the fault. ``dv/mutants/draw.py`` drew the lines once with ``shuf`` over the statement lines of each unit, about half of them in control logic, and took each fault from the operators in ``dv/mutants/operators.txt``. A row leaves the table only when its mutant does not build or its line is gone, and a later draw only adds rows. A row finds its line by the old text, so edits elsewhere in the file do not lose it.
+
+``dv/mutants/run.py`` copies ``rtl/`` into a work folder (``build/mutants/<id>/``), plants the fault in the copy, builds the row's testbench there and runs its test. ``rtl/`` itself is never edited. The unmutated copy is built and run first, and a row whose test fails there is not run. A mutant is killed when its test fails, which includes a failed assertion and the testbench's own cycle watchdog. A build error and the wall-clock limit (five times the test's own time, at least 60 s) are no kill. Each row is saved to the table as it ends.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 30 70
+
+   * - Target
+     - Action
+   * - ``make mutants``
+     - runs the rows of ``MUTANT_UNITS`` (every unit by default) or of ``MUTANT_IDS`` and writes the results into the table
+   * - ``make mutants-check``
+     - runs the rows of ``MUTANT_UNITS`` and prints one PASS, FAIL or KNOWN line a row, leaving the table as it is
+   * - ``make mutants-prove``
+     - runs only the eqy proof of each row whose note says it is equivalent
+
+``MUTANT_JOBS`` rows run at once, each build with ``MUTANT_BUILD_JOBS`` compile jobs, and ``MUTANT_WORK`` names the work folder, so that runs of different units can go side by side.
+
+A survivor gets a new test or an equivalence proof by eqy. ``run.py`` writes the eqy script into the copy: ``read_slang`` of the unmutated and the mutated module, and strategy ``sat`` at depth 5. At most two survivors may be waived, each with a reason in its note, and none is.
+
+Build cost
+~~~~~~~~~~
+
+Every copy is verilated on its own, because Verilator has no incremental build. The generated C++ goes through ccache (``OBJCACHE=ccache``), so a file that Verilator writes the same in two copies is compiled once, and only the files that hold the mutated module are compiled again. ``.ci/run`` installs ccache and points ``make test`` and the mutants at one cache in ``build/ccache``. ``run.py --no-cache`` turns it off.
+
+We measured on the shared host with about twenty other jobs running, so the times are long and only their ratios carry over.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 55 20 25
+
+   * - Build
+     - Wall time
+     - Run
+   * - ``tb_cache``, unmutated copy, empty cache
+     - 986 s
+     - ``make mutants``
+   * - ``tb_tracker``, unmutated copy, empty cache
+     - 1,229 s
+     - ``make mutants``
+   * - ``tb_tracker``, unmutated copy, from the cache
+     - 62 s
+     - ``make mutants MUTANT_IDS=M12``
+   * - ``tb_frag``, unmutated copy, empty cache
+     - 3,432 s
+     - ``make mutants``
+   * - ``tb_cache``, one mutant (M07, M08), cache filled
+     - 585 s
+     - ``make mutants``
+   * - ``tb_fce``, verilation alone (CPU time)
+     - about 9 min
+     - ``make mutants``
+   * - eqy proof of M25
+     - 772 s
+     - ``make mutants-prove``
+
+A mutant of ``tb_cache`` still costs about half of a full build, because the unit under test sits in the largest generated files. Verilating ``tb_fce`` takes about nine minutes of CPU time before any C++ is compiled, and every hash and register mutant needs its own, so these rows cannot be made cheap by the cache.
+
+Results
+~~~~~~~
+
+The table has 28 rows. The flow cache rows and M12 were run again on the current RTL with ``make mutants``. The other killed rows keep the result of their last run, and the RTL of their units has not changed since, apart from the fragment view and the fragment generation width in ``cal_pkg``, which came after the last run of M24 and M26.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 16 8 10 14 10 42
+
+   * - Unit
+     - Rows
+     - Killed
+     - Equivalent
+     - Not run
+     - Test
+   * - parser
+     - 4
+     - 4
+     - 0
+     - 0
+     - ``parser_unit_seed2``
+   * - hash
+     - 2
+     - 0
+     - 0
+     - 2
+     - ``fce_profiles``
+   * - flow cache
+     - 5
+     - 5
+     - 0
+     - 0
+     - ``cache_random_seed1``, ``cache_scrub_seed11``
+   * - miss tracker
+     - 3
+     - 3
+     - 0
+     - 0
+     - ``tracker_last_entry``, ``tracker_random_seed1``
+   * - rule search
+     - 4
+     - 4
+     - 0
+     - 0
+     - ``search_random_seed1``
+   * - update controller
+     - 4
+     - 4
+     - 0
+     - 0
+     - ``search_random_seed1``
+   * - fragment table
+     - 3
+     - 2
+     - 1
+     - 0
+     - ``frag_random_seed1``
+   * - registers
+     - 3
+     - 0
+     - 0
+     - 3
+     - ``fce_reset``
+
+The five hash and register rows have not been run. Their test needs ``tb_fce``, and an earlier run reported that the unmutated copy did not build. We could not reproduce that. The copy verilated without error, and the run was stopped in its C++ build for lack of time, so none of these five has a result yet.
+
+Survivors
+~~~~~~~~~
+
+- M12 (miss tracker, ``free_enable`` stuck at 1) survived the earlier tests, because every result stays right. With the enable stuck, an offered free entry is withdrawn in the next cycle whenever no alloc takes it, so with one entry left a miss at D can wait a cycle for nothing. ``tb_tracker`` now checks that an offer stays, with the same entry, until an alloc takes it, and that an entry free for more than three cycles is on offer. The new test ``tracker_last_entry`` holds 31 of the 32 entries with slow searches and sends the next miss after a longer idle gap each round.
+- M25 (fragment ranges, the slot of a new range taken from ``count[3:0]`` instead of ``count[2:0]``) is proved equivalent by eqy. The write sits under ``count < 8``, so bit 3 of the count is zero and both slices give the same slot.
+
+CI share
+~~~~~~~~
+
+``.ci/run`` runs ``make mutants-check`` on the parser, rule search, update controller, flow cache and miss tracker, 20 rows in all. Each of them must be killed, or proved equivalent by eqy. A survivor whose note names the missing stimulus is reported KNOWN.
+
+The other units stay out of CI for the following reasons:
+
+- Every hash and register row verilates ``tb_fce`` anew, which takes about nine minutes of CPU time before the compile starts.
+- Every fragment table row rebuilds the largest C++ file of ``tb_frag``, and the proof of M25 takes about 13 minutes on its own.
+
+The time of the added mutants was not measured end to end. A ``make mutants-check`` run of the flow cache, miss tracker and fragment table was started and then stopped to leave the host to the table runs, and the figures above are from those runs. Because ``.ci/run`` shares the compiler cache with ``make test``, the unmutated copies in CI should mostly come from the cache, as the 62-second ``tb_tracker`` build did. This has not been measured in a full CI run.
+
 Coverage
 --------
 

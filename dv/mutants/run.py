@@ -70,19 +70,18 @@ def prepare(folder):
 
 def compiler_cache():
     """Environment that sends the C++ of every copy through one ccache, when it is installed.
-    Paths are taken relative to build/mutants/, so a file that Verilator writes the same in two
-    copies compiles once."""
+    Paths are taken relative to the work folder unless CCACHE_BASEDIR is set already, so a file
+    that Verilator writes the same in two copies compiles once."""
     if not shutil.which("ccache"):
         return None
     environment = dict(os.environ)
-    environment.update({
-        "OBJCACHE": "ccache",
-        "CCACHE_DIR": str(WORK / "ccache"),
-        "CCACHE_BASEDIR": str(WORK),
-        "CCACHE_NOHASHDIR": "1",
-        "CCACHE_MAXSIZE": "8G",
-        "CCACHE_SLOPPINESS": "pch_defines,time_macros,include_file_mtime,include_file_ctime",
-    })
+    environment["OBJCACHE"] = "ccache"
+    environment.setdefault("CCACHE_DIR", str(WORK / "ccache"))
+    environment.setdefault("CCACHE_BASEDIR", str(WORK))
+    environment.setdefault("CCACHE_NOHASHDIR", "1")
+    environment.setdefault("CCACHE_MAXSIZE", "8G")
+    environment.setdefault("CCACHE_SLOPPINESS",
+                           "pch_defines,time_macros,include_file_mtime,include_file_ctime")
     return environment
 
 
