@@ -585,22 +585,28 @@ We measured on the shared host with about twenty other jobs running, so the time
    * - ``tb_frag``, unmutated copy, empty cache
      - 3,432 s
      - ``make mutants``
-   * - ``tb_cache``, one mutant (M07, M08), cache filled
-     - 585 s
+   * - ``tb_cache``, one mutant (M07 to M11), cache filled
+     - 357 to 658 s
+     - ``make mutants``
+   * - ``tb_tracker``, one mutant (M12 to M14), cache filled
+     - 400 to 641 s
+     - ``make mutants``
+   * - ``tb_frag``, one mutant (M24 to M26), cache filled
+     - 62 to 106 s
      - ``make mutants``
    * - ``tb_fce``, verilation alone (CPU time)
      - about 9 min
      - ``make mutants``
    * - eqy proof of M25
-     - 772 s
+     - 772 to 946 s
      - ``make mutants-prove``
 
-A mutant of ``tb_cache`` still costs about half of a full build, because the unit under test sits in the largest generated files. Verilating ``tb_fce`` takes about nine minutes of CPU time before any C++ is compiled, and every hash and register mutant needs its own, so these rows cannot be made cheap by the cache.
+A mutant of ``tb_cache`` or ``tb_tracker`` still costs about half of a full build, because the flow cache and the miss tracker sit in the largest generated files. The fragment table does not, so its mutants build in one or two minutes. Verilating ``tb_fce`` takes about nine minutes of CPU time before any C++ is compiled, and every hash and register mutant needs its own, so these rows cannot be made cheap by the cache.
 
 Results
 ~~~~~~~
 
-The table has 28 rows. The flow cache rows and M12 were run again on the current RTL with ``make mutants``. The other killed rows keep the result of their last run, and the RTL of their units has not changed since, apart from the fragment view and the fragment generation width in ``cal_pkg``, which came after the last run of M24 and M26.
+The table has 28 rows. The flow cache, miss tracker and fragment table rows were run again on the current RTL with ``make mutants``. The parser, rule search and update controller rows keep the result of their last run, and the RTL of those units has not changed since.
 
 .. list-table::
    :header-rows: 1
@@ -677,9 +683,9 @@ CI share
 The other units stay out of CI for the following reasons:
 
 - Every hash and register row verilates ``tb_fce`` anew, which takes about nine minutes of CPU time before the compile starts.
-- Every fragment table row rebuilds the largest C++ file of ``tb_frag``, and the proof of M25 takes about 13 minutes on its own.
+- The eqy proof of M25 alone took 13 to 16 minutes here, close to its 20-minute limit, and a proof that runs out fails the row.
 
-The time of the added mutants was not measured end to end. A ``make mutants-check`` run of the flow cache, miss tracker and fragment table was started and then stopped to leave the host to the table runs, and the figures above are from those runs. Because ``.ci/run`` shares the compiler cache with ``make test``, the unmutated copies in CI should mostly come from the cache, as the 62-second ``tb_tracker`` build did. This has not been measured in a full CI run.
+The time of the added mutants was not measured end to end. A ``make mutants-check`` run of the flow cache, miss tracker and fragment table was started and then stopped to leave the host to the table runs, and the figures above come from those runs. From them, the eight added rows cost about two rounds of mutant builds at ``MUTANT_JOBS=4``. Because ``.ci/run`` shares the compiler cache with ``make test``, the unmutated copies in CI should mostly come from the cache, as the 62-second ``tb_tracker`` build did. This has not been measured in a full CI run.
 
 Coverage
 --------

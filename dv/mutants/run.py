@@ -175,10 +175,14 @@ def prove(folder, row):
                         f"prep -top {top}\n")
     sections.append("[strategy sat]\nuse sat\ndepth 5\n")
     (work / "mutant.eqy").write_text("\n".join(sections))
+    where = f"eqy log {(work / 'eqy.log').relative_to(ROOT)}"
     with (work / "eqy.log").open("w") as handle:
-        status = subprocess.run(["eqy", "-f", "mutant.eqy"], cwd=work, stdout=handle,
-                                stderr=subprocess.STDOUT, timeout=1200)
-    return status.returncode == 0, f"eqy log {(work / 'eqy.log').relative_to(ROOT)}"
+        try:
+            status = subprocess.run(["eqy", "-f", "mutant.eqy"], cwd=work, stdout=handle,
+                                    stderr=subprocess.STDOUT, timeout=1200)
+        except subprocess.TimeoutExpired:
+            return False, f"no end after 1200 s, {where}"
+    return status.returncode == 0, where
 
 
 def run_row(row, tests, baseline, options):
