@@ -685,7 +685,7 @@ The other units stay out of CI for the following reasons:
 - Every hash and register row verilates ``tb_fce`` anew, which takes about nine minutes of CPU time before the compile starts.
 - The eqy proof of M25 alone took 13 to 16 minutes here, close to its 20-minute limit, and a proof that runs out fails the row.
 
-The time of the added mutants was not measured end to end. A ``make mutants-check`` run of the flow cache, miss tracker and fragment table was started and then stopped to leave the host to the table runs, and the figures above come from those runs. From them, the eight added rows cost about two rounds of mutant builds at ``MUTANT_JOBS=4``. Because ``.ci/run`` shares the compiler cache with ``make test``, the unmutated copies in CI should mostly come from the cache, as the 62-second ``tb_tracker`` build did. This has not been measured in a full CI run.
+The time of the added mutants was not measured end to end. A ``make mutants-check`` run of the flow cache, miss tracker and fragment table was started and then stopped to leave the host to the table runs, and the figures above come from those runs. The ``make mutants`` run of the same three units (11 rows, ``MUTANT_JOBS=3``, empty cache) took 5,003 s on the busy host, 3,432 s of it in the unmutated ``tb_frag`` build. In CI the eight added rows cost about two more rounds of mutant builds at ``MUTANT_JOBS=4``. Because ``.ci/run`` shares the compiler cache with ``make test``, the unmutated copies in CI should mostly come from the cache, as the 62-second ``tb_tracker`` build did. This has not been measured in a full CI run.
 
 Coverage
 --------
