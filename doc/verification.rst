@@ -598,8 +598,8 @@ We measured on the shared host with about twenty other jobs running, so the time
      - about 9 min
      - ``make mutants``
    * - eqy proof of M25
-     - 772 to 946 s
-     - ``make mutants-prove``
+     - 248 to 946 s
+     - ``make mutants-prove``, ``make mutants``
 
 A mutant of ``tb_cache`` or ``tb_tracker`` still costs about half of a full build, because the flow cache and the miss tracker sit in the largest generated files. The fragment table does not, so its mutants build in one or two minutes. Verilating ``tb_fce`` takes about nine minutes of CPU time before any C++ is compiled, and every hash and register mutant needs its own, so these rows cannot be made cheap by the cache.
 
@@ -678,14 +678,11 @@ Survivors
 CI share
 ~~~~~~~~
 
-``.ci/run`` runs ``make mutants-check`` on the parser, rule search, update controller, flow cache and miss tracker, 20 rows in all. Each of them must be killed, or proved equivalent by eqy. A survivor whose note names the missing stimulus is reported KNOWN.
+``.ci/run`` runs ``make mutants-check`` on the parser, rule search, update controller, flow cache, miss tracker and fragment table, 23 rows in all. Each of them must be killed, or proved equivalent by eqy. A survivor whose note names the missing stimulus is reported KNOWN. The proof of M25 runs in every CI run and fails its row when it takes longer than 20 minutes, which it came within four minutes of on the busy host.
 
-The other units stay out of CI for the following reasons:
+The hash and register rows stay out of CI, because each of them verilates ``tb_fce`` anew, which takes about nine minutes of CPU time before the compile starts.
 
-- Every hash and register row verilates ``tb_fce`` anew, which takes about nine minutes of CPU time before the compile starts.
-- The eqy proof of M25 alone took 13 to 16 minutes here, close to its 20-minute limit, and a proof that runs out fails the row.
-
-The time of the added mutants was not measured end to end. A ``make mutants-check`` run of the flow cache, miss tracker and fragment table was started and then stopped to leave the host to the table runs, and the figures above come from those runs. The ``make mutants`` run of the same three units (11 rows, ``MUTANT_JOBS=3``, empty cache) took 5,003 s on the busy host, 3,432 s of it in the unmutated ``tb_frag`` build. In CI the eight added rows cost about two more rounds of mutant builds at ``MUTANT_JOBS=4``. Because ``.ci/run`` shares the compiler cache with ``make test``, the unmutated copies in CI should mostly come from the cache, as the 62-second ``tb_tracker`` build did. This has not been measured in a full CI run.
+The time of the added mutants was not measured end to end. A ``make mutants-check`` run of the flow cache, miss tracker and fragment table was started and then stopped to leave the host to the table runs, and the figures above come from those runs. The ``make mutants`` run of the same three units (11 rows, ``MUTANT_JOBS=3``, empty cache) took 5,003 s on the busy host, 3,432 s of it in the unmutated ``tb_frag`` build. In CI the eleven added rows cost about three more rounds of mutant builds at ``MUTANT_JOBS=4``. Because ``.ci/run`` shares the compiler cache with ``make test``, the unmutated copies in CI should mostly come from the cache, as the 62-second ``tb_tracker`` build did. This has not been measured in a full CI run.
 
 Coverage
 --------

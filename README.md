@@ -101,7 +101,7 @@ Every figure below names the target that measured it. The tests print their figu
 | Worst setup slack at 384 MHz, slow corner, after synthesis, data pins only | 0 ps or more | -418.3 ps, missed (fragment table decision at D, see Known issues) | ``make synth`` |
 | Cells and SRAM macros | none | 345,984 cells, 123 macros | ``make synth`` |
 | Formal proofs | every proof decided | 11 of 11 pass, the merge pool on 8 of its 64 slots | ``make formal`` |
-| Mutants of the parser, rule search, update controller, flow cache and miss tracker (deliberate test bugs in copies) | every row killed or listed | 20 of 20 killed | ``make mutants`` |
+| Mutants of the parser, rule search, update controller, flow cache, miss tracker and fragment table (deliberate test bugs in copies) | every row killed or listed | 22 of 23 killed, M25 proved equivalent by eqy | ``make mutants``, ``make mutants-prove`` |
 | Coherence models | no error | both pass (3.76 million and 1.21 million states) | ``make model`` |
 
 Per unit, from the same ``make synth`` run (worst setup slack of the paths that end in the unit):
@@ -137,7 +137,7 @@ Each line is a missed target, a failing test, an unbuilt feature or a known weak
 - ``make pnr`` has completed on no unit yet. A layout of ``cal_hash`` (34,889 cells, 41% utilization after detailed placement) reached detailed routing and was stopped there, at 60% of an iteration with 5,169 violations, so it gave no sign-off figure. The top assembly from unit abstracts has not been run, and it still needs a floorplan with a pin placement for each unit, because the flow places the pins of a unit on its own.
 - Coverage and formal are not closed. ``make coverage`` has not finished a full run, because the instrumented testbenches take longer to build than the machine allowed, and per-unit figures exist only for the flow cache tests. ``make formal`` passes its eleven proofs, but the merge pool is proved on slots 0 to 7 only: the proof over all 64 slots timed out after 600 s, and the miss tracker is proved to depth 8 only. The concurrent versions of the formal properties in ``dv/sva`` are not yet bound in the testbenches, apart from the update controller's progress check in ``tb_search``, and ``cal_result_arb_count_sva`` still follows only the cache and tracker sources.
 - Wide logic that does no work has been found but not removed: six 328-bit key compares and four buffered keys around the install buffer in ``cal_flow_cache`` (about 2,600 cells and 1,312 flops), and four resident-row Toeplitz hashes in ``cal_update_reloc`` (about 9,000 cells) that a stored alternate row would replace. These counts are estimates from the widths.
-- CI runs the mutants of the parser, rule search, update controller, flow cache and miss tracker (``make mutants-check``). The fragment table rows stay out because the eqy proof of M25 alone takes 13 to 16 minutes on a busy host, and the hash and register rows because each verilates ``tb_fce`` anew. Of 28 rows in ``dv/mutants/mutants.tsv``, 22 are killed, one is proved equivalent by eqy (M25), and five (hash and registers) have not been run. The ``tb_fce`` build failure reported for their copies earlier was not reproduced, and their run was stopped for time. The time of the added mutants in CI has not been measured. M23 left the table because the fragment table line it changed is gone. The table was first committed after its runs had started, although it was drawn before them.
+- CI runs the mutants of the parser, rule search, update controller, flow cache, miss tracker and fragment table (``make mutants-check``). The hash and register rows stay out because each verilates ``tb_fce`` anew. Of 28 rows in ``dv/mutants/mutants.tsv``, 22 are killed, one is proved equivalent by eqy (M25), and five (hash and registers) have not been run. The ``tb_fce`` build failure reported for their copies earlier was not reproduced, and their run was stopped for time. The time of the added mutants in CI has not been measured. M23 left the table because the fragment table line it changed is gone. The table was first committed after its runs had started, although it was drawn before them.
 - During an insert, a valid way whose key matches the new rule is stale even when a post-update search filled it, so such a flow gets no hits until commit. A per-way epoch bit would avoid this.
 - A flow that keeps merging into a miss entry in every cycle in which its chain would empty keeps that entry from requesting its fill while no update runs. Results stay correct and leave through the chain, but the way stays pending.
 - While an update is in flight MISS counts re-owned ways and FILL leaves out dropped and discarded fills. The specification leaves counts open during an update, and the model bounds MERGE only by HIT.
