@@ -5,7 +5,8 @@ localparam longint CAL_FRAG_EDGE_MARGIN = 64;
 // A write-back reaches the series at most this long after the first fragment's result leaves.
 localparam longint CAL_FRAG_WRITEBACK_SLACK = 64;
 localparam longint CAL_FRAG_RELEASE_BOUND = 1024;  // result known to a parked fragment's result
-localparam int CAL_FRAG_SCOPE_MASK = (1 << VNI_WIDTH) - 1;
+// Results of one series that can sit between the table and the result port, with a wide margin.
+localparam int CAL_FRAG_RESULT_PATH = 16;
 
 typedef enum int {
   FRAG_ROUTE_NONE,     // not handled by the table
@@ -23,10 +24,10 @@ typedef struct {
 
 // ONE SERIES
 class cal_frag_series;
+  // Set by the caller after new(). Verilator 5.052 passes a packed struct field to a constructor
+  // with the next field's bits still above it, so key and scope never compared equal.
   cal_frag_key_t key;
-  // Held as a masked int. Verilator 5.052 passes a 24-bit struct field to a function argument
-  // with the bits above it still attached, so a plain compare of the scope fails.
-  int vni_scope;
+  logic [VNI_WIDTH-1:0] scope;
   int set;
   int serial;
   longint alloc_cycle;
@@ -40,17 +41,17 @@ class cal_frag_series;
   bit first_seen;
   longint first_cycle;
   longint first_done;  // transfer cycle of the first fragment's result, -1 before
+  longint writeback_min;  // earliest cycle its result can have entered the result port register
   cal_frag_result_t result;
 
   longint waiting[$];  // open fragments that take the series result, by order
   longint last_done;
   bit timed_out;
 
-  function new(cal_frag_key_t key, logic [VNI_WIDTH-1:0] scope, int set, int serial,
-               longint now, int timeout, int prescale);
+  function new(int set, int serial, longint now, int timeout, int prescale);
     longint tick;
-    this.key = key;
-    vni_scope = int'(scope) & CAL_FRAG_SCOPE_MASK;
+    key = '0;
+    scope = '0;
     this.set = set;
     this.serial = serial;
     alloc_cycle = now;
@@ -62,6 +63,7 @@ class cal_frag_series;
     first_seen = 1'b0;
     first_cycle = -1;
     first_done = -1;
+    writeback_min = -1;
     result = '0;
     last_done = -1;
     timed_out = 1'b0;
@@ -80,6 +82,12 @@ class cal_frag_series;
         now >= last_done + CAL_FRAG_WRITEBACK_SLACK;
   endfunction
 
+  // Waiting fragments still in the park pool for certain at the D stage of a header accepted
+  // now. Up to one result a cycle leaves before that D, and some sit on the way to the port.
+  function int surely_parked();
+    return waiting.size() - int'(CAL_FRAG_D_OFFSET) - 1 - CAL_FRAG_RESULT_PATH;
+  endfunction
+
   // 2 present, 1 unknown, 0 freed
   function int presence(longint now);
     if (timed_out || now >= expire_max) return 0;
@@ -87,6 +95,7 @@ class cal_frag_series;
     if (now + CAL_FRAG_D_OFFSET >= expire_min) return 1;
     if (complete()) begin
       if (surely_closed(now)) return 0;
+      if (surely_parked() > 0) return 2;
       if (now >= first_cycle + CAL_FRAG_D_OFFSET) return 1;
     end
     return 2;
@@ -163,6 +172,9 @@ class cal_model_frag;
   int timeouts_seen;
   int either_overlap;
   int either_timeout;
+  int queued_behind;  // parked behind parked fragments of a series with a known result
+  int overlap_parked;  // overlaps on a complete series that still holds parked fragments
+  longint last_transfer;
 
   function new();
     reset();
@@ -179,6 +191,9 @@ class cal_model_frag;
     timeouts_seen = 0;
     either_overlap = 0;
     either_timeout = 0;
+    queued_behind = 0;
+    overlap_parked = 0;
+    last_transfer = -1;
   endfunction
 
   // A cache hash key write clears every series. The engine is empty then.
@@ -191,7 +206,7 @@ class cal_model_frag;
   endfunction
 
   // Fragments that are parked for certain: their series result cannot be known yet.
-  function int surely_parked(longint now);
+  function int surely_waiting(longint now);
     int count;
     count = 0;
     foreach (waits[handle]) begin
@@ -255,7 +270,7 @@ class cal_model_frag;
     prune(now);
     found = -1;
     foreach (entries[index]) begin
-      if (entries[index].key == parse.frag.series && entries[index].vni_scope == (int'(parse.frag.vni) & CAL_FRAG_SCOPE_MASK)) begin
+      if (entries[index].key == parse.frag.series && entries[index].scope == parse.frag.vni) begin
         found = index;
       end
     end
@@ -272,7 +287,9 @@ class cal_model_frag;
         if (sure + maybe - 1 >= int'(FRAG_WAYS) || open_waits() + 1 >= int'(FRAG_PARK_SLOTS)) begin
           route.error = $sformatf("fragment handle %0d: outcome not decided by the test", handle);
         end
-        series = new(parse.frag.series, parse.frag.vni, set, serial++, now, timeout, prescale);
+        series = new(set, serial++, now, timeout, prescale);
+        series.key = parse.frag.series;
+        series.scope = parse.frag.vni;
         series.phantom = 1'b1;
         entries.push_back(series);
         add_wait(series, handle, now, 1'b1);
@@ -294,7 +311,9 @@ class cal_model_frag;
       if (sure + maybe >= int'(FRAG_WAYS)) begin
         route.error = $sformatf("fragment handle %0d: set %0d may or may not be full", handle, set);
       end
-      series = new(parse.frag.series, parse.frag.vni, set, serial++, now, timeout, prescale);
+      series = new(set, serial++, now, timeout, prescale);
+      series.key = parse.frag.series;
+      series.scope = parse.frag.vni;
       entries.push_back(series);
     end else begin
       series = entries[found];
@@ -302,6 +321,9 @@ class cal_model_frag;
 
     // Ranges
     route.error = {route.error, series.range_check(start, stop, last, code)};
+    if (code == EXC_FRAG_OVERLAP && series.complete() && series.surely_parked() > 0) begin
+      overlap_parked++;
+    end
     if (code != EXC_NONE) begin
       route.kind = parse.exception == EXC_NONE ? FRAG_ROUTE_REFUSED : FRAG_ROUTE_NONE;
       route.exception = code;
@@ -320,7 +342,7 @@ class cal_model_frag;
 
     // Park or leave
     if ((!series.first_seen || now < series.first_cycle + CAL_FRAG_D_OFFSET ||
-         series.waiting.size() != 0) && surely_parked(now) >= int'(FRAG_PARK_SLOTS)) begin
+         series.waiting.size() != 0) && surely_waiting(now) >= int'(FRAG_PARK_SLOTS)) begin
       route.kind = FRAG_ROUTE_REFUSED;
       route.exception = EXC_FRAG_PARK_FULL;
       return route;
@@ -331,6 +353,7 @@ class cal_model_frag;
         $sformatf("fragment handle %0d: the park pool may or may not be full", handle)
       };
     end
+    if (series.first_done >= 0 && series.surely_parked() > 0) queued_behind++;
     add_wait(series, handle, now, 1'b0);
     route.kind = FRAG_ROUTE_WAIT;
     return route;
@@ -361,13 +384,21 @@ class cal_model_frag;
     cal_frag_series series;
     cal_frag_result_t observed;
     longint known;
+    longint previous;
     bit result_allowed;
     bit timeout_allowed;
     string message;
 
     timed_out = 1'b0;
+    previous = last_transfer;
+    last_transfer = now;
+
+    // The write-back enters with the first fragment's result, after the result before it left
     if (firsts.exists(handle)) begin
-      firsts[handle].first_done = now;
+      series = firsts[handle];
+      series.first_done = now;
+      series.writeback_min = series.first_cycle + CAL_FRAG_D_OFFSET;
+      if (previous > series.writeback_min) series.writeback_min = previous;
       firsts.delete(handle);
       return "";
     end
@@ -390,8 +421,10 @@ class cal_model_frag;
       return "";
     end
 
-    // The series result, in acceptance order
-    result_allowed = series.first_seen && !series.phantom;
+    // The series result, in acceptance order, only after the first fragment's result and only
+    // when the write-back can have come before the series surely expired
+    result_allowed = series.first_seen && !series.phantom && series.first_done >= 0 &&
+        series.writeback_min < series.expire_max;
     if (result_allowed && observed == series.result) begin
       if (series.waiting.size() != 0 && series.waiting[0] < item.order) begin
         return $sformatf("fragment handle %0d left before an earlier fragment of series %0d",
@@ -423,7 +456,18 @@ class cal_model_frag;
     message = $sformatf(
         "fragment handle %0d of series %0d: observed exception %0d action 0x%04h queue %0d,",
         handle, series.serial, exception, action, queue);
-    if (result_allowed) begin
+    if (series.first_seen && !series.phantom && series.first_done < 0) begin
+      message = {message, " no series result before the first fragment's result has left"};
+    end else if (series.first_seen && !series.phantom && !result_allowed) begin
+      message = {
+        message,
+        $sformatf(
+            " series expired by %0d, write-back not before %0d",
+            series.expire_max,
+            series.writeback_min
+        )
+      };
+    end else if (result_allowed) begin
       message = {
         message,
         $sformatf(
