@@ -673,6 +673,7 @@ module tb_fce;
       "frag_zipf": test_frag_zipf();
       "frag_tunnel": test_frag_tunnel();
       "frag_order": test_frag_order();
+      "frag_behind": test_frag_behind();
       "frag_exception": test_frag_exception();
       "frag_limits": test_frag_limits();
       default: $fatal(1, "unknown test %s", test_name);

@@ -310,6 +310,8 @@ task automatic test_frag_miss_timeout();
   cal_frame_t     flows    [$];
   frag_datagram_t datagrams[$];
   longint         start;
+  longint         renewed;
+  int             waited;
   frag_setup(15, 100);
   for (int index = 0; index < 32; index++) flows.push_back(random_frame(50, 60));
   frag_rules(flows, 64);
@@ -334,17 +336,31 @@ task automatic test_frag_miss_timeout();
   // The third series is left to the sweep.
   frag_send(datagrams[0], 3, 0);
   frag_send(datagrams[1], 3, 0);
+  frag_accepted(renewed);
   wait_cycles(200);
   u_res.set_hold(1'b0);
-  drain();
 
-  // A repeated first fragment gives the new series its result
+  // Only the two new pieces stay parked. The old first fragments' write-backs were late, so
+  // a piece that leaves now took a stale write-back.
+  waited = 0;
+  while (model.outstanding > 2 && waited < 1000) begin
+    @(posedge clk);
+    waited++;
+  end
+  wait_cycles(100);
+  check(model.outstanding == 2, $sformatf(
+        "%0d headers open after the release, expected the 2 new pieces", model.outstanding));
+
+  // A repeated first fragment, well inside the new lifetime, gives the new series its result
+  check(cycle < renewed + frag_lifetime() / 2, "new series too close to its timeout");
   frag_send(datagrams[0], 0, 0);
   frag_send(datagrams[1], 0, 0);
   frag_unclaim_all();
   drain();
   while (cycle < start + 3 * frag_lifetime()) @(posedge clk);
   frag_finish("frag_miss_timeout");
+  check(model.frag.timeouts_seen == 6, $sformatf(
+        "%0d fragments timed out, 6 parked in expired series", model.frag.timeouts_seen));
 endtask
 
 // DENSE STREAM WITH LATER FRAGMENTS FIRST
@@ -573,6 +589,51 @@ task automatic test_frag_order();
   frag_finish("frag_order");
   measure("frag_late_duplicate", $sformatf(
           "overlap %0d timeout %0d", model.frag.either_overlap, model.frag.either_timeout));
+endtask
+
+// LATER PIECES WHILE RELEASED FRAGMENTS DRAIN
+task automatic test_frag_behind();
+  cal_frame_t flows[$];
+  int         queued_before;
+  int         overlap_before;
+  frag_setup(15, 400);
+  for (int index = 0; index < 8; index++) flows.push_back(random_frame(50, 60));
+  frag_rules(flows, 16);
+  clear_counters();
+
+  // Forty pieces, the middle ones sent downward so that they merge into one range
+  for (int round = 0; round < 6; round++) begin
+    frag_datagram_t datagram;
+    int             pieces;
+    int             parked;
+    longint         start;
+    u_res.set_ready_percent(round % 2 ? 60 : 25);
+    datagram = frag_split(flows[round], 1'b0, 0, 40);
+    pieces = datagram.offsets.size();
+    for (int piece = pieces - 2; piece >= 1; piece--) frag_send(datagram, piece, 0);
+    frag_send(datagram, 0, 0);
+    while (u_hdr.pending() != 0) @(posedge clk);
+    parked = model.frag.open_waits();
+
+    // Once the first parked piece has left, the last piece completes the datagram and a
+    // duplicate follows. Both reach D while dozens of pieces are still parked.
+    queued_before = model.frag.queued_behind;
+    overlap_before = model.frag.overlap_parked;
+    while (model.frag.open_waits() >= parked) @(posedge clk);
+    frag_send(datagram, pieces - 1, 0);
+    frag_send(datagram, 1 + round, 0);
+    frag_accepted(start);
+    check(model.frag.queued_behind == queued_before + 1, $sformatf(
+          "round %0d: last piece not sent behind parked pieces", round));
+    check(model.frag.overlap_parked == overlap_before + 1, $sformatf(
+          "round %0d: duplicate not sent while pieces are parked", round));
+    frag_unclaim_all();
+    drain();
+    while (cycle < start + frag_lifetime()) @(posedge clk);
+  end
+  frag_finish("frag_behind");
+  measure("frag_queued_behind", $sformatf("%0d", model.frag.queued_behind));
+  measure("frag_overlap_parked", $sformatf("%0d", model.frag.overlap_parked));
 endtask
 
 // FIRST FRAGMENT WITH A PARSER EXCEPTION
