@@ -54,7 +54,9 @@ The specification leaves some fragment outcomes to timing. For those the model k
 
 * A series may expire from (``FRAG_TIMEOUT`` - 1) ticks after the acceptance of the fragment that allocated it, and has certainly expired (``FRAG_TIMEOUT`` + 2) ticks after it. Both edges are widened by 64 cycles to cover the distance from acceptance to D.
 * A complete series may be freed from the D stage of its first fragment on. It is taken as freed for certain 64 cycles after the results of its first fragment and of every fragment that waited on it have been transferred, because the write-back happens when the first fragment's result enters the result port register.
-* A fragment that waits on its series leaves with the series result when the first fragment was accepted while the series was present. It may leave with ``FRAG_TIMEOUT`` when its result is transferred after the earliest expiry, unless the first fragment's result left the engine more than the release bound (1,024 cycles, below) before that expiry.
+* A complete series is present for certain while it surely still holds parked fragments. We count its waiting fragments whose results are still open and subtract 11 (one result a cycle until the new header reaches D) and 16 (a generous bound on results between the table and the port). A positive remainder means the series cannot have been freed.
+* A fragment that waits on its series leaves with the series result when the first fragment was accepted while the series was present, and only after the first fragment's own result has been transferred, because both pass through the result port register. The write-back can come no earlier than the D stage of the first fragment and the transfer of the result before it. When that is after the series has certainly expired, the write-back was dropped and the waiting fragments must leave with ``FRAG_TIMEOUT``.
+* A waiting fragment may leave with ``FRAG_TIMEOUT`` when its result is transferred after the earliest expiry, unless the first fragment's result left the engine more than the release bound (1,024 cycles, below) before that expiry.
 * ``FRAG_PARK_FULL`` is predicted when 64 fragments are parked for certain, that is, their series has no first fragment yet. ``FRAG_SET_FULL`` is predicted when four series of the set are present for certain.
 * A fragment that overlaps a complete series which may already have been freed is allowed ``FRAG_OVERLAP`` or a new series, in which it waits and later times out.
 
@@ -323,7 +325,7 @@ Every test runs ``tb_fce`` with a fixed seed from ``dv/tests.list``, from random
      - 24 batches of seven IPv4 and IPv6 datagrams of 3 to 6 pieces, each in shuffled order and interleaved with the others, ``res_ready`` high 80% of cycles. A datagram is sent whole, with a duplicate piece, with a piece that overlaps one already sent, with a piece lost, or without its first fragment, which then comes in the next batch after the series expired (16-cycle ticks, lifetime 200 ticks). Non-first fragments get the first fragment's result, duplicates and overlaps get ``FRAG_OVERLAP``, waiting fragments of a series without a first fragment get ``FRAG_TIMEOUT``, every handle one result, counters exact.
      - ``frag_kinds``, ``frag_timeouts``
    * - ``frag_miss_timeout``
-     - The result port is held while two pieces of three datagrams park and their first fragments miss. After the lifetime a new piece of two of them finds the series expired and starts a new one, and the third is left to the sweep. The parked pieces may leave with the series result or ``FRAG_TIMEOUT``. A repeated first fragment then gives the new series its result, which shows that the stale write-back was dropped.
+     - The result port is held while two pieces of three datagrams park and their first fragments miss (corner case 4). After the lifetime a new piece of two of them finds the series expired and starts a new one, and the third is left to the sweep. The port is released 200 cycles later, so every old write-back comes after its series expired and the six parked pieces must leave with ``FRAG_TIMEOUT``. The two new pieces must stay parked, which shows that the stale write-backs were dropped, until a repeated first fragment, sent well inside the new lifetime, gives the new series its result.
      - ``frag_timeouts``
    * - ``frag_dense``
      - 400 datagrams of 3 to 6 pieces, four interleaved back to back, each from its last piece down to its first fragment, with the result port always ready (R7). No exception beyond the model's, and every parked fragment's result within 1,024 cycles of the later of its acceptance and its first fragment's result.
@@ -337,6 +339,9 @@ Every test runs ``tb_fce`` with a fixed seed from ``dv/tests.list``, from random
    * - ``frag_order``
      - Twenty shuffled pieces park, then the first fragment and at once the last piece, which must leave behind them. Then the same with the result port held across completion, followed by a duplicate of a parked piece, which may get ``FRAG_OVERLAP`` or a new series that times out.
      - ``frag_late_duplicate``
+   * - ``frag_behind``
+     - Six datagrams of 40 pieces. The middle pieces park from the top down, so they form one range, and the first fragment follows. As soon as the first parked piece has left, the last piece completes the datagram and a duplicate piece follows, with ``res_ready`` high 25% or 60% of cycles. The last piece must park and leave behind every parked piece, and the duplicate must get ``FRAG_OVERLAP``, because a series with parked fragments is not freed. The test fails unless the model counts both cases in every round.
+     - ``frag_queued_behind``, ``frag_overlap_parked``
    * - ``frag_exception``
      - A first fragment with ``TRUNCATED`` (IPv4 ports cut) and one with ``L4_BEYOND`` (IPv6 behind two tags and an extension header) pass their code and ``EXCEPTION_ACTION`` to the pieces parked before it and sent after it. A first fragment with ``MAC_ERROR``, and a later piece with ``MAC_ERROR``, leave the series unchanged.
      -
@@ -362,7 +367,8 @@ The tests meant to reach each point:
 * a full rule store with churn (``capacity``);
 * reset during traffic, during a held result port and during an update (``reset``);
 * every fragment table code 6 to 10 (``frag_series``, ``frag_limits``);
-* parked fragments released after their first fragment, and a later piece behind them (``frag_dense``, ``frag_order``);
+* parked fragments released after their first fragment, and a later piece behind them (``frag_dense``, ``frag_order``), also once the result is known (``frag_behind``);
+* a complete series kept while fragments remain parked (``frag_behind``);
 * a first fragment's parser exception written back (``frag_exception``);
 * a series timeout with its first fragment outstanding (``frag_miss_timeout``);
 * inner fragments in VxLAN and NVGRE with the scope compared (``frag_tunnel``).
@@ -571,7 +577,7 @@ The cover points need ``tb_fce`` and have not been read from a data file yet.
 Status
 ------
 
-Every test in ``dv/tests.list`` was run by ``make test`` on a clean clone of the committed engine, fragment table connected, with the unit checkers bound and random initial state. The tests listed in ``dv/known_failures.txt`` fail there: ``zipf_capacity`` on its hit ratio only, ``frag_dense`` on the release bound, and ``frag_miss_timeout`` and ``frag_tunnel`` on testbench faults that are not yet settled. Every other test passes. The figures below come from that run.
+Every test in ``dv/tests.list`` was run by ``make test`` on a clean clone of the committed engine, fragment table connected, with the unit checkers bound and random initial state. The tests listed in ``dv/known_failures.txt`` fail there: ``zipf_capacity`` on its hit ratio only and ``frag_dense`` on the release bound. Every other test passes, except ``frag_miss_timeout`` and ``frag_tunnel``, which failed in that run on testbench faults. The model found no series for inner fragments because of the Verilator constructor fault noted in the model, and the timeout test sent lookups inside a timeout window. After the fixes, the ``fce_frag`` tests (``frag_behind`` included) and ``cases``, ``malformed``, ``profiles`` and ``zipf_order`` were run again by ``make test`` and pass, apart from ``frag_dense``. The figures below come from the full run.
 
 .. list-table::
    :header-rows: 1
