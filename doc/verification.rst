@@ -340,7 +340,7 @@ Every test runs ``tb_fce`` with a fixed seed from ``dv/tests.list``, from random
      - Twenty shuffled pieces park, then the first fragment and at once the last piece, which must leave behind them. Then the same with the result port held across completion, followed by a duplicate of a parked piece, which may get ``FRAG_OVERLAP`` or a new series that times out.
      - ``frag_late_duplicate``
    * - ``frag_behind``
-     - Six datagrams of 40 pieces. The middle pieces park from the top down, so they form one range, and the first fragment follows. As soon as the first parked piece has left, the last piece completes the datagram and a duplicate piece follows, with ``res_ready`` high 25% or 60% of cycles. The last piece must park and leave behind every parked piece, and the duplicate must get ``FRAG_OVERLAP``, because a series with parked fragments is not freed. The test fails unless the model counts both cases in every round.
+     - Six datagrams of 40 pieces. The middle pieces park from the top down, so they form one range, and the first fragment follows. As soon as the first parked piece has left, the last piece completes the datagram and a duplicate piece follows, with ``res_ready`` always high or high 25% of cycles. The last piece must park and leave behind every parked piece, and the duplicate must get ``FRAG_OVERLAP``, because a series with parked fragments is not freed. The test fails unless the model counts both cases in every round.
      - ``frag_queued_behind``, ``frag_overlap_parked``
    * - ``frag_exception``
      - A first fragment with ``TRUNCATED`` (IPv4 ports cut) and one with ``L4_BEYOND`` (IPv6 behind two tags and an extension header) pass their code and ``EXCEPTION_ACTION`` to the pieces parked before it and sent after it. A first fragment with ``MAC_ERROR``, and a later piece with ``MAC_ERROR``, leave the series unchanged.

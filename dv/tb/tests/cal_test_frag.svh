@@ -607,7 +607,9 @@ task automatic test_frag_behind();
     int             pieces;
     int             parked;
     longint         start;
-    u_res.set_ready_percent(round % 2 ? 60 : 25);
+    // A port that is always ready leaves gaps between releases in which a result from D could
+    // pass the parked pieces, and a slow one keeps many of them parked.
+    u_res.set_ready_percent(round % 2 ? 100 : 25);
     datagram = frag_split(flows[round], 1'b0, 0, 40);
     pieces = datagram.offsets.size();
     for (int piece = pieces - 2; piece >= 1; piece--) frag_send(datagram, piece, 0);
