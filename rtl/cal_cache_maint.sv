@@ -11,9 +11,10 @@ module cal_cache_maint
     // installs decided at D
     input logic decide_install_d,
     input cal_cache_install_t decide_install_entry_d,
-    // install buffer, oldest first, for the overlay
+    // install buffer in slot order for the overlay
     output logic [INSTALL_SLOTS-1:0] maint_buffer_valid,
     output cal_cache_install_t [INSTALL_SLOTS-1:0] maint_buffer_entry,
+    output logic [INSTALL_INDEX_WIDTH-1:0] maint_buffer_head,  // oldest slot
     output logic maint_buffer_full,
     output logic maint_install_write,
     output cal_cache_install_t maint_install_entry,
@@ -45,31 +46,38 @@ module cal_cache_maint
 );
 
   // INSTALL BUFFER
-  logic               [INSTALL_SLOT_WIDTH-1:0]                        buffer_count_q;
-  cal_cache_install_t [     INSTALL_SLOTS-1:0]                        buffer_q;
-  logic               [     INSTALL_SLOTS-1:0][INSTALL_AGE_WIDTH-1:0] age_q;
-  logic               [INSTALL_SLOT_WIDTH-1:0]                        buffer_count_next;
-  cal_cache_install_t [     INSTALL_SLOTS-1:0]                        buffer_next;
-  logic               [     INSTALL_SLOTS-1:0][INSTALL_AGE_WIDTH-1:0] age_next;
-  logic                                                               buffer_enable;
-  logic                                                               install_force_next;
+  // Entries stay in their slot and a head pointer walks over them, so no key is ever shifted.
+  // The ages shift with the head because the forced slot only looks at the oldest one.
+  logic               [ INSTALL_SLOT_WIDTH-1:0]                        buffer_count_q;
+  logic               [INSTALL_INDEX_WIDTH-1:0]                        head_slot_q;
+  logic               [INSTALL_INDEX_WIDTH-1:0]                        tail_slot;
+  cal_cache_install_t [      INSTALL_SLOTS-1:0]                        buffer_q;
+  logic               [      INSTALL_SLOTS-1:0][INSTALL_AGE_WIDTH-1:0] age_q;
+  logic               [ INSTALL_SLOT_WIDTH-1:0]                        buffer_count_next;
+  logic               [      INSTALL_SLOTS-1:0][INSTALL_AGE_WIDTH-1:0] age_next;
+  logic                                                                buffer_enable;
+  logic                                                                install_force_next;
 
   for (genvar slot = 0; slot < INSTALL_SLOTS; slot++) begin : g_buffer_valid
-    assign maint_buffer_valid[slot] = buffer_count_q > INSTALL_SLOT_WIDTH'(slot);
+    logic [INSTALL_INDEX_WIDTH-1:0] slot_rank;
+
+    assign slot_rank = INSTALL_INDEX_WIDTH'(slot) - head_slot_q;
+    assign maint_buffer_valid[slot] = buffer_count_q > INSTALL_SLOT_WIDTH'(slot_rank);
   end
 
   assign maint_buffer_entry = buffer_q;
+  assign maint_buffer_head = head_slot_q;
   assign maint_buffer_full = buffer_count_q == INSTALL_SLOT_WIDTH'(INSTALL_SLOTS);
-  assign maint_install_entry = buffer_q[0];
+  assign maint_install_entry = buffer_q[head_slot_q];
+  assign tail_slot = head_slot_q + buffer_count_q[INSTALL_INDEX_WIDTH-1:0];
 
   // The head is written on the bank the lookup leaves free, or in a forced slot, where the
   // pipeline holds and no lookup reads.
   assign maint_install_write = (buffer_count_q != '0)
-      && (!lookup_read || (buffer_q[0].set[0] != lookup_bank));
+      && (!lookup_read || (maint_install_entry.set[0] != lookup_bank));
 
-  // Shift out the head, age the rest, append the new install
+  // Age the waiting installs, drop the written one, start the new one
   always_comb begin
-    buffer_next       = buffer_q;
     age_next          = age_q;
     buffer_count_next = buffer_count_q;
     for (int unsigned slot = 0; slot < INSTALL_SLOTS; slot++) begin
@@ -79,15 +87,13 @@ module cal_cache_maint
     end
     if (maint_install_write) begin
       for (int unsigned slot = 0; slot + 1 < INSTALL_SLOTS; slot++) begin
-        buffer_next[slot] = buffer_next[slot+1];
-        age_next[slot]    = age_next[slot+1];
+        age_next[slot] = age_next[slot+1];
       end
       buffer_count_next = buffer_count_next - 1'b1;
     end
     if (decide_install_d) begin
-      buffer_next[buffer_count_next[INSTALL_SLOT_WIDTH-2:0]] = decide_install_entry_d;
-      age_next[buffer_count_next[INSTALL_SLOT_WIDTH-2:0]]    = '0;
-      buffer_count_next                                      = buffer_count_next + 1'b1;
+      age_next[buffer_count_next[INSTALL_SLOT_WIDTH-2:0]] = '0;
+      buffer_count_next                                   = buffer_count_next + 1'b1;
     end
   end
 
@@ -103,6 +109,14 @@ module cal_cache_maint
     end
   end
 
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      head_slot_q <= '0;
+    end else if (maint_install_write) begin
+      head_slot_q <= head_slot_q + 1'b1;
+    end
+  end
+
   // Ages advance every cycle so that the forced slot can be foreseen.
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -113,9 +127,11 @@ module cal_cache_maint
   end
 
   // Entries are qualified by the count, so the payload needs no reset.
-  always_ff @(posedge clk) begin
-    if (buffer_enable) begin
-      buffer_q <= buffer_next;
+  for (genvar slot = 0; slot < INSTALL_SLOTS; slot++) begin : g_buffer_slot
+    always_ff @(posedge clk) begin
+      if (decide_install_d && (tail_slot == INSTALL_INDEX_WIDTH'(slot))) begin
+        buffer_q[slot] <= decide_install_entry_d;
+      end
     end
   end
 
@@ -146,8 +162,8 @@ module cal_cache_maint
 
   assign fill_bank_free = !lookup_read || (tracker_cache_fill_set[0] != lookup_bank);
   assign fill_ram_conflict = maint_install_write
-      && (buffer_q[0].set[0] == tracker_cache_fill_set[0])
-      && (buffer_q[0].way == tracker_cache_fill_way);
+      && (maint_install_entry.set[0] == tracker_cache_fill_set[0])
+      && (maint_install_entry.way == tracker_cache_fill_way);
 
   // Stale pre-update fills
   // The fill of a taken-over entry is discarded. A fill of an entry allocated before the update

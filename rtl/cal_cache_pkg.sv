@@ -6,6 +6,7 @@ package cal_cache_pkg;
   // TIMING AND SIZES
   localparam int unsigned INSTALL_SLOTS = 4;
   localparam int unsigned INSTALL_SLOT_WIDTH = 3;  // counts 0 to INSTALL_SLOTS
+  localparam int unsigned INSTALL_INDEX_WIDTH = 2;  // slot number, wraps at INSTALL_SLOTS
   localparam int unsigned INSTALL_FORCE_AGE = 4;  // cycles an install may wait for a free bank
   localparam int unsigned INSTALL_AGE_WIDTH = 3;
   localparam int unsigned MAINT_FORCE_AGE = 64;  // cycles a fill may wait for a free bank

@@ -92,111 +92,114 @@ module cal_flow_cache
 );
 
   // UNIT WIRING
-  logic                                      view_lookup_read;
-  logic                [CACHE_SET_WIDTH-1:0] view_lookup_set;
-  logic                                      view_valid_s8;
-  cal_cache_header_t                         view_header_s8;
-  cal_cache_set_view_t                       view_set_s8;
-  cal_key_t            [     CACHE_WAYS-1:0] ways_lookup_key;
-  cal_cache_word_t     [     CACHE_WAYS-1:0] ways_lookup_word;
-  logic                [  INSTALL_SLOTS-1:0] maint_buffer_valid;
-  cal_cache_install_t  [  INSTALL_SLOTS-1:0] maint_buffer_entry;
-  logic                                      maint_buffer_full;
-  logic                                      maint_install_write;
-  cal_cache_install_t                        maint_install_entry;
-  logic                                      maint_fill_write;
-  logic                                      maint_fill_drop;
-  cal_cache_fill_t                           maint_fill_entry;
-  logic                                      maint_check_read;
-  logic                                      fill_clash;
-  logic                                      fill_land;
-  logic                                      fill_drop;
-  logic                                      scrub_maint_read;
-  logic                [CACHE_SET_WIDTH-1:0] scrub_maint_set;
-  cal_key_t            [     CACHE_WAYS-1:0] ways_maint_key;
-  cal_cache_word_t     [     CACHE_WAYS-1:0] ways_maint_word;
-  logic                                      scrub_check_done;
-  logic                                      scrub_check_stale;
-  logic                                      scrub_invalidate;
-  logic                [CACHE_SET_WIDTH-1:0] scrub_set;
-  logic                [     CACHE_WAYS-1:0] scrub_ways;
-  logic                                      scrub_force_next;
-  logic                                      maint_force_next;
-  logic                                      maint_empty;
-  cal_way_state_e      [     CACHE_WAYS-1:0] state_ways_next;
-  logic                [     PLRU_WIDTH-1:0] state_plru_next;
-  logic                                      state_no_pending;
+  logic                                          view_lookup_read;
+  logic                [    CACHE_SET_WIDTH-1:0] view_lookup_set;
+  logic                                          view_valid_s8;
+  cal_cache_header_t                             view_header_s8;
+  cal_cache_set_view_t                           view_set_s8;
+  cal_key_t            [         CACHE_WAYS-1:0] ways_lookup_key;
+  cal_cache_word_t     [         CACHE_WAYS-1:0] ways_lookup_word;
+  logic                [      INSTALL_SLOTS-1:0] maint_buffer_valid;
+  cal_cache_install_t  [      INSTALL_SLOTS-1:0] maint_buffer_entry;
+  logic                [INSTALL_INDEX_WIDTH-1:0] maint_buffer_head;
+  logic                                          view_head_same_key_s8;
+  logic                                          maint_buffer_full;
+  logic                                          maint_install_write;
+  cal_cache_install_t                            maint_install_entry;
+  logic                                          maint_fill_write;
+  logic                                          maint_fill_drop;
+  cal_cache_fill_t                               maint_fill_entry;
+  logic                                          maint_check_read;
+  logic                                          fill_clash;
+  logic                                          fill_land;
+  logic                                          fill_drop;
+  logic                                          scrub_maint_read;
+  logic                [    CACHE_SET_WIDTH-1:0] scrub_maint_set;
+  cal_key_t            [         CACHE_WAYS-1:0] ways_maint_key;
+  cal_cache_word_t     [         CACHE_WAYS-1:0] ways_maint_word;
+  logic                                          scrub_check_done;
+  logic                                          scrub_check_stale;
+  logic                                          scrub_invalidate;
+  logic                [    CACHE_SET_WIDTH-1:0] scrub_set;
+  logic                [         CACHE_WAYS-1:0] scrub_ways;
+  logic                                          scrub_force_next;
+  logic                                          maint_force_next;
+  logic                                          maint_empty;
+  cal_way_state_e      [         CACHE_WAYS-1:0] state_ways_next;
+  logic                [         PLRU_WIDTH-1:0] state_plru_next;
+  logic                                          state_no_pending;
 
   // D FIFO: the head is decided, the skid catches the header that arrives while the hold
   // flop catches up with a stall at D.
-  logic                                      pipe_hold_q;
-  logic                                      hold;
-  logic                                      head_valid_q;
-  cal_cache_header_t                         head_q;
-  cal_cache_set_view_t                       head_view_q;
-  logic                [    QUEUE_WIDTH-1:0] head_queue_q;
-  logic                                      head_newest_q;
-  logic                                      skid_valid_q;
-  cal_cache_header_t                         skid_q;
-  cal_cache_set_view_t                       skid_view_q;
-  logic                [    QUEUE_WIDTH-1:0] skid_queue_q;
-  logic                                      skid_newest_q;
-  logic                [CACHE_SET_WIDTH-1:0] next_head_set;
-  cal_way_state_e      [     CACHE_WAYS-1:0] head_state_q;
-  cal_way_state_e      [     CACHE_WAYS-1:0] head_state_next;
-  logic                [     PLRU_WIDTH-1:0] head_plru_q;
-  cal_way_state_e      [     CACHE_WAYS-1:0] head_state_current;
-  logic                [CACHE_SET_WIDTH-1:0] update_set;
-  logic                [     PLRU_WIDTH-1:0] head_plru_next;
+  logic                                          pipe_hold_q;
+  logic                                          hold;
+  logic                                          head_valid_q;
+  cal_cache_header_t                             head_q;
+  cal_cache_set_view_t                           head_view_q;
+  logic                [        QUEUE_WIDTH-1:0] head_queue_q;
+  logic                                          head_newest_q;
+  logic                                          skid_valid_q;
+  cal_cache_header_t                             skid_q;
+  cal_cache_set_view_t                           skid_view_q;
+  logic                [        QUEUE_WIDTH-1:0] skid_queue_q;
+  logic                                          skid_newest_q;
+  logic                                          skid_same_key_q;  // skid key equals the head key
+  logic                [    CACHE_SET_WIDTH-1:0] next_head_set;
+  cal_way_state_e      [         CACHE_WAYS-1:0] head_state_q;
+  cal_way_state_e      [         CACHE_WAYS-1:0] head_state_next;
+  logic                [         PLRU_WIDTH-1:0] head_plru_q;
+  cal_way_state_e      [         CACHE_WAYS-1:0] head_state_current;
+  logic                [    CACHE_SET_WIDTH-1:0] update_set;
+  logic                [         PLRU_WIDTH-1:0] head_plru_next;
 
   // Decision
-  logic                [    QUEUE_WIDTH-1:0] head_queue;
-  logic                [     CACHE_WAYS-1:0] way_present;
-  logic                                      found;
-  logic                [CACHE_WAY_WIDTH-1:0] found_way;
-  logic                [     CACHE_WAYS-1:0] way_valid;
-  logic                [     CACHE_WAYS-1:0] way_drained;
-  cal_rule_ref_t       [     CACHE_WAYS-1:0] way_rule;
-  logic                [  MISS_ID_WIDTH-1:0] found_owner;
-  logic                                      found_valid;
-  logic                                      owner_drained;
-  cal_rule_ref_t                             hit_rule;
-  logic                [     PLRU_WIDTH-1:0] plru_touched;
-  logic                                      any_invalid;
-  logic                [CACHE_WAY_WIDTH-1:0] invalid_way;
-  logic                [CACHE_WAY_WIDTH-1:0] tree_way;
-  logic                [CACHE_WAY_WIDTH-1:0] victim_way;
-  logic                                      post_update;
-  logic                [     CACHE_WAYS-1:0] way_owner_pre;
-  logic                [     CACHE_WAYS-1:0] way_stale;
-  logic                                      found_stale;
-  logic                                      is_bypass;
-  logic                                      is_exception;
-  logic                                      is_reown;
-  logic                                      is_hit;
-  logic                                      is_merge;
-  logic                                      is_miss;
-  logic                                      needs_action_ram;
-  logic                                      pool_has_slot;
-  logic                                      decide_go;
-  logic                                      decide_pop_d;
-  logic                                      decide_install_d;
-  logic                                      decide_new_pending_d;
-  cal_cache_install_t                        decide_install_entry_d;
-  logic                                      decide_touch_d;
-  logic                [CACHE_WAY_WIDTH-1:0] decide_way_d;
-  logic                                      act_yield;
-  logic                                      act_yield_q;
-  logic                [ PIPE_SEQ_WIDTH-1:0] pipe_seq_q;
-  logic                                      result_valid_d;
+  logic                [        QUEUE_WIDTH-1:0] head_queue;
+  logic                [         CACHE_WAYS-1:0] way_present;
+  logic                                          found;
+  logic                [    CACHE_WAY_WIDTH-1:0] found_way;
+  logic                [         CACHE_WAYS-1:0] way_valid;
+  logic                [         CACHE_WAYS-1:0] way_drained;
+  cal_rule_ref_t       [         CACHE_WAYS-1:0] way_rule;
+  logic                [      MISS_ID_WIDTH-1:0] found_owner;
+  logic                                          found_valid;
+  logic                                          owner_drained;
+  cal_rule_ref_t                                 hit_rule;
+  logic                [         PLRU_WIDTH-1:0] plru_touched;
+  logic                                          any_invalid;
+  logic                [    CACHE_WAY_WIDTH-1:0] invalid_way;
+  logic                [    CACHE_WAY_WIDTH-1:0] tree_way;
+  logic                [    CACHE_WAY_WIDTH-1:0] victim_way;
+  logic                                          post_update;
+  logic                [         CACHE_WAYS-1:0] way_owner_pre;
+  logic                [         CACHE_WAYS-1:0] way_stale;
+  logic                                          found_stale;
+  logic                                          is_bypass;
+  logic                                          is_exception;
+  logic                                          is_reown;
+  logic                                          is_hit;
+  logic                                          is_merge;
+  logic                                          is_miss;
+  logic                                          needs_action_ram;
+  logic                                          pool_has_slot;
+  logic                                          decide_go;
+  logic                                          decide_pop_d;
+  logic                                          decide_install_d;
+  logic                                          decide_new_pending_d;
+  cal_cache_install_t                            decide_install_entry_d;
+  logic                                          decide_touch_d;
+  logic                [    CACHE_WAY_WIDTH-1:0] decide_way_d;
+  logic                                          act_yield;
+  logic                                          act_yield_q;
+  logic                [     PIPE_SEQ_WIDTH-1:0] pipe_seq_q;
+  logic                                          result_valid_d;
 
-  logic                                      push_s8;
-  logic                                      head_load;
-  logic                                      skid_load;
-  logic                                      head_valid_next;
-  logic                                      skid_valid_next;
-  cal_cache_set_view_t                       skid_view_patched;
-  cal_cache_set_view_t                       head_view_patched;
+  logic                                          push_s8;
+  logic                                          head_load;
+  logic                                          skid_load;
+  logic                                          head_valid_next;
+  logic                                          skid_valid_next;
+  cal_cache_set_view_t                           skid_view_patched;
+  cal_cache_set_view_t                           head_view_patched;
 
   // The fragment table raises its own hold from a flop of its own. The OR of the two flops
   // drives the pipeline, so neither request waits a cycle for the other.
@@ -220,13 +223,15 @@ module cal_flow_cache
       .ways_lookup_word          (ways_lookup_word),
       .maint_buffer_valid        (maint_buffer_valid),
       .maint_buffer_entry        (maint_buffer_entry),
+      .maint_buffer_head         (maint_buffer_head),
       .decide_install_d          (decide_install_d),
       .decide_install_entry_d    (decide_install_entry_d),
       .maint_fill_write          (fill_land),
       .maint_fill_entry          (maint_fill_entry),
       .view_valid_s8             (view_valid_s8),
       .view_header_s8            (view_header_s8),
-      .view_set_s8               (view_set_s8)
+      .view_set_s8               (view_set_s8),
+      .view_head_same_key_s8     (view_head_same_key_s8)
   );
 
   cal_cache_ways u_ways (
@@ -255,6 +260,7 @@ module cal_flow_cache
       .decide_install_entry_d       (decide_install_entry_d),
       .maint_buffer_valid           (maint_buffer_valid),
       .maint_buffer_entry           (maint_buffer_entry),
+      .maint_buffer_head            (maint_buffer_head),
       .maint_buffer_full            (maint_buffer_full),
       .maint_install_write          (maint_install_write),
       .maint_install_entry          (maint_install_entry),
@@ -556,11 +562,12 @@ module cal_flow_cache
   assign skid_valid_next = skid_load ? push_s8 : skid_valid_q;
 
   // The install decided now is also missing from the skid entry's read, and a landing fill
-  // refreshes both entries.
+  // refreshes both entries. The skid is only loaded behind a head that stays, and S8 holds
+  // while the skid is full, so the key compare made at S8 against that head still applies.
   always_comb begin
     skid_view_patched = skid_view_q;
     if (decide_install_d && (head_q.set == skid_q.set)) begin
-      skid_view_patched[decide_way_d].match      = head_q.key == skid_q.key;
+      skid_view_patched[decide_way_d].match      = skid_same_key_q;
       skid_view_patched[decide_way_d].word       = '0;
       skid_view_patched[decide_way_d].word.owner = tracker_cache_free_entry;
     end
@@ -614,7 +621,8 @@ module cal_flow_cache
 
   always_ff @(posedge clk) begin
     if (skid_load) begin
-      skid_q <= view_header_s8;
+      skid_q          <= view_header_s8;
+      skid_same_key_q <= view_head_same_key_s8;
     end
   end
 

@@ -9,6 +9,8 @@ module cal_flow_cache_sva
     input logic                                    head_valid_q,
     input logic                                    skid_valid_q,
     input logic                                    push_s8,
+    input logic                                    skid_same_key_q,
+    input logic                                    skid_head_key_equal,
     input logic                                    decide_pop_d,
     input logic                                    is_bypass,
     input logic                                    is_exception,
@@ -62,6 +64,11 @@ module cal_flow_cache_sva
   cache_hold_when_full :
   assert property ((head_valid_q && skid_valid_q) |-> pipe_hold)
   else $error("%m: D FIFO full without the hold");
+
+  // The skid patch uses the key compare made when the skid was loaded.
+  cache_skid_same_key_exact :
+  assert property (skid_valid_q |-> (skid_same_key_q == skid_head_key_equal))
+  else $error("%m: stored skid key compare differs from the keys");
 
   // The head copy of its set's state must equal the flops.
   cache_head_state_exact :
@@ -154,6 +161,8 @@ bind cal_flow_cache cal_flow_cache_sva u_cal_flow_cache_sva (
     .head_valid_q                    (head_valid_q),
     .skid_valid_q                    (skid_valid_q),
     .push_s8                         (push_s8),
+    .skid_same_key_q                 (skid_same_key_q),
+    .skid_head_key_equal             (skid_q.key == head_q.key),
     .decide_pop_d                    (decide_pop_d),
     .is_bypass                       (head_valid_q && is_bypass),
     .is_exception                    (is_exception),
