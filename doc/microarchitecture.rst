@@ -66,6 +66,36 @@ The 512 sets are split by set parity into two banks. Each way has a key RAM and 
 
 The state of every way (invalid, pending, valid) and the 3-bit tree pseudo-LRU of every set are flops. They change only at D, so victim choice never depends on RAM data that may be stale. D overlays the keys of installs that its read could not see.
 
+An install waits in a four-slot buffer until its bank is free. It stays in the slot it was written to, and a head pointer names the oldest one, which is the only slot read for the RAM write. No key moves between slots. The 3-bit ages still shift with the head, because the forced slot depends on the oldest age alone.
+
+The keys compared at S8 are the four way keys from the RAM, the key of every buffered install and the key of the install decided at D in that cycle. Buffered installs are applied oldest first, so the latest install of a way wins. The skid needs no compare of its own. It is loaded only behind a head that stays, and S8 holds while the skid is full, so the head cannot change while the skid waits. The S8 compare against the head key is stored with the skid entry and used when the head installs.
+
+This structure replaced a shift-register buffer and a separate skid compare. We synthesized the unit alone with ``python3 syn/synth.py --top cal_flow_cache --list rtl/cal_fce.f`` before and after the change. Slack is at the slow corner before placement.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 40 20 20 20 20
+
+   * - Install buffer
+     - Cells
+     - Flops
+     - Worst slack
+     - Flop to flop slack
+   * - shifted, skid compare
+     - 80,038
+     - 8,514
+     - +366.3 ps
+     - +1,567.4 ps
+   * - in place, stored skid compare
+     - 77,960
+     - 8,517
+     - +363.7 ps
+     - +1,603.4 ps
+
+The three new flops are the head pointer and the stored skid compare. Both runs end with ``FAIL synth, missing reset synchronizer flops``, because the reset synchronizer sits in ``cal_fce`` and the script checks for it in every top. The worst path of both runs is a port path from ``update_cache_pending_index`` to a request to the miss tracker (``cache_tracker_merge_valid_d`` before, ``cache_tracker_alloc_valid_d`` after). After the change the worst flop to flop path runs from the head pointer through the head read to the key RAM inputs.
+
+The four buffered keys stay. A miss key has no other copy in the cache between D and its key RAM write, and the write waits for a free bank. The four buffered-key compares also stay, because up to four installs of one set can wait while a header of that set reads it.
+
 Miss tracker and ordering
 -------------------------
 
