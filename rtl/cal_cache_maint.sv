@@ -58,6 +58,11 @@ module cal_cache_maint
   logic                                                                buffer_enable;
   logic                                                                install_force_next;
 
+  // The slot pointers wrap by overflow.
+  if (INSTALL_SLOTS != (1 << INSTALL_INDEX_WIDTH)) begin : g_slot_check
+    $error("INSTALL_SLOTS must equal 2 ** INSTALL_INDEX_WIDTH");
+  end
+
   for (genvar slot = 0; slot < INSTALL_SLOTS; slot++) begin : g_buffer_valid
     logic [INSTALL_INDEX_WIDTH-1:0] slot_rank;
 
