@@ -605,7 +605,7 @@ Series age in ticks of ``FRAG_PRESCALE`` + 1 cycles. A series older than ``FRAG_
 Registers
 ---------
 
-Every access completes in its first access-phase cycle, except a ``RULE_CMD`` write. A write with ``pstrb`` other than 4'b1111, a write to a read-only register and any access to an unmapped address complete with ``pslverr``, have no effect, and read zero. Bits not listed read zero and ignore writes. ``RSS_CTRL`` and ``RULE_CMD`` read zero without error. Every register works from the first cycle after reset.
+A write completes in its first access-phase cycle, except a ``RULE_CMD`` write. A read holds ``pready`` low in its first access-phase cycle, while the read data is registered, and completes in the second. ``prdata``, ``pready`` and ``pslverr`` are driven from flops and from the update controller's answer, so no input port reaches them in the same cycle. The read data is taken in the first access-phase cycle. For a register that moves on its own (``STATUS``, ``RULE_STATUS.busy``, ``UPDATE_CYCLES``) it is the value of that cycle, and the counter words follow the rules under Counters. A write with ``pstrb`` other than 4'b1111, a write to a read-only register and any access to an unmapped address complete with ``pslverr``, have no effect, and read zero. Bits not listed read zero and ignore writes. ``RSS_CTRL`` and ``RULE_CMD`` read zero without error. Every register works from the first cycle after reset.
 
 .. list-table::
    :header-rows: 1
@@ -738,7 +738,7 @@ Counters
 
 Every event counter is 64 bits and wraps. Counter c (0 to 11) has its low word ``COUNTERc_LO`` at 0x400 + 8c and its high word ``COUNTERc_HI`` at 0x404 + 8c. Each counter has its own high-word latch, which reset clears.
 
-* A read of ``COUNTERc_LO`` returns bits [31:0] of counter c and, in the same cycle, copies bits [63:32] into the latch of counter c. A read of ``COUNTERc_HI`` returns the latch. A read of the low word followed by a read of the high word therefore gives one consistent 64-bit value, the count at the start of the cycle in which the low word read completes. An event in that cycle is counted but is not part of the value read.
+* A read of ``COUNTERc_LO`` returns bits [31:0] of counter c and copies bits [63:32] of the same count into the latch of counter c. A read of ``COUNTERc_HI`` returns the latch. A read of the low word followed by a read of the high word therefore gives one consistent 64-bit value, the count at the start of the cycle in which the low word read completes. An event in that cycle is counted but is not part of the value read.
 * A write to ``COUNTERc_LO`` sets bits [31:0] and keeps bits [63:32], and a write to ``COUNTERc_HI`` sets bits [63:32] and keeps bits [31:0], so software can preload a counter. An event of counter c in the cycle in which such a write completes is lost. The written word takes the written value, and the other word keeps its value from before that cycle.
 * A write of 1 to ``CTRL[1]`` clears every counter in the cycle in which the write completes, and an event in that cycle is lost.
 * Writes and the clear do not change the latches. A read of ``COUNTERc_HI`` after a write to it returns the latch, not the written value.

@@ -70,7 +70,11 @@ module cal_regs
   };
 
   // Access decode
-  logic apb_access;
+  logic access_q;  // access phase, from the bus of the cycle before
+  logic write_access;
+  logic read_first;
+  logic read_ready_q;
+  logic access_error;
   logic address_aligned;
   logic strobe_error;
   logic select_id;
@@ -106,6 +110,8 @@ module cal_regs
   logic [CounterIndexWidth-1:0] counter_index;
   logic counter_high;
   logic [APB_DATA_WIDTH-1:0] read_value;
+  logic [APB_DATA_WIDTH-1:0] prdata_q;
+  logic read_error_q;
   logic [APB_ADDR_WIDTH-1:0] address_q;
   logic write_q;
   logic strobe_error_q;
@@ -125,15 +131,16 @@ module cal_regs
   logic [NUM_COUNTERS-1:0] counter_write_high;
   logic [NUM_COUNTERS-1:0] counter_read_low;
   logic [NUM_COUNTERS-1:0][COUNTER_WIDTH-1:0] counter_q;
+  logic [NUM_COUNTERS-1:0][COUNTER_WIDTH-1:0] counter_next;
   logic [NUM_COUNTERS-1:0][CounterWordWidth-1:0] counter_latch_q;  // high word at the LO read
   logic [RULE_VALUE_WORDS*APB_DATA_WIDTH-1:0] rule_value_padded;
 
   // ADDRESS DECODE
 
-  // The transfer is captured in its setup phase, so the access phase decodes from flops. Only
-  // psel, penable and the update controller's answer then reach pready, pslverr and prdata. The
-  // capture repeats while an access phase waits, also through reset, so these flops need no
-  // reset: an access that waits through reset is decoded in the first cycle after it.
+  // The transfer is captured in its setup phase, and access_q marks the access phase from the
+  // same bus signals one cycle late. No port input then reaches pready, pslverr or prdata within
+  // a cycle. The capture repeats while an access phase waits, also through reset, so these flops
+  // need no reset: an access that waits through reset is decoded in the first cycle after it.
   always_ff @(posedge clk) begin
     if (psel && !(penable && pready)) begin
       address_q      <= paddr;
@@ -142,7 +149,12 @@ module cal_regs
     end
   end
 
-  assign apb_access = psel && penable;
+  always_ff @(posedge clk) begin
+    access_q <= psel && !(penable && pready);
+  end
+
+  assign write_access = access_q && write_q;
+  assign read_first = access_q && !write_q && !read_ready_q;
   assign address_aligned = (address_q[1:0] == 2'b00);
   assign strobe_error = strobe_error_q;
 
@@ -187,8 +199,8 @@ module cal_regs
   // ACCESS CONTROL
 
   assign local_error = !select_hash_window && (!select_local || (write_q && select_read_only));
-  assign local_write = apb_access && write_q && !strobe_error && !local_error;
-  assign command_write = apb_access && write_q && select_rule_cmd && !strobe_error;
+  assign local_write = write_access && !strobe_error && !local_error;
+  assign command_write = write_access && select_rule_cmd && !strobe_error;
   assign command_error = update_regs_done && (update_regs_status != STATUS_OK);
 
   // A command write stays in its access phase until the update controller answers. Only its
@@ -204,14 +216,25 @@ module cal_regs
     end
   end
 
+  // A read holds pready low in its first access cycle while its data is registered. Writes
+  // complete in their first access cycle, a rule command when the controller answers.
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      read_ready_q <= 1'b0;
+    end else begin
+      read_ready_q <= read_first;
+    end
+  end
+
   // The synchronized reset is a flop output, so it may gate pready directly. That keeps every
-  // port quiet in reset and lets an access complete in the first cycle after it.
-  assign pready = rst_n && !command_wait;
+  // port quiet in reset and lets a write complete in the first cycle after it.
+  assign pready = rst_n && access_q && !command_wait && !read_first;
 
-  assign pslverr = apb_access && pready && (strobe_error || local_error ||
-      (select_hash_window && hash_regs_error) || (command_write && command_error));
+  assign access_error = strobe_error || local_error || (select_hash_window && hash_regs_error) ||
+      (command_write && command_error);
+  assign pslverr = pready && (write_q ? access_error : read_error_q);
 
-  assign regs_hash_sel = apb_access && select_hash_window && !strobe_error;
+  assign regs_hash_sel = (write_access || read_first) && select_hash_window && !strobe_error;
   assign regs_hash_write = write_q;
   assign regs_hash_addr = address_q;
   assign regs_hash_wdata = pwdata;
@@ -335,25 +358,30 @@ module cal_regs
         (32'(counter_index) == counter) && !counter_high;
     assign counter_write_high[counter] = local_write && select_counter &&
         (32'(counter_index) == counter) && counter_high;
-    assign counter_read_low[counter] = apb_access && pready && !write_q && select_counter &&
+    assign counter_read_low[counter] = read_first && select_counter &&
         (32'(counter_index) == counter) && !counter_high;
+  end
+
+  always_comb begin
+    counter_next = counter_q;
+    for (int unsigned counter = 0; counter < NUM_COUNTERS; counter++) begin
+      if (counters_clear) begin
+        counter_next[counter] = '0;
+      end else if (counter_write_low[counter]) begin
+        counter_next[counter][CounterWordWidth-1:0] = pwdata;
+      end else if (counter_write_high[counter]) begin
+        counter_next[counter][COUNTER_WIDTH-1:CounterWordWidth] = pwdata;
+      end else if (counter_event[counter]) begin
+        counter_next[counter] = counter_q[counter] + 1'b1;
+      end
+    end
   end
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       counter_q <= '0;
     end else begin
-      for (int unsigned counter = 0; counter < NUM_COUNTERS; counter++) begin
-        if (counters_clear) begin
-          counter_q[counter] <= '0;
-        end else if (counter_write_low[counter]) begin
-          counter_q[counter][CounterWordWidth-1:0] <= pwdata;
-        end else if (counter_write_high[counter]) begin
-          counter_q[counter][COUNTER_WIDTH-1:CounterWordWidth] <= pwdata;
-        end else if (counter_event[counter]) begin
-          counter_q[counter] <= counter_q[counter] + 1'b1;
-        end
-      end
+      counter_q <= counter_next;
     end
   end
 
@@ -363,13 +391,15 @@ module cal_regs
     end else begin
       for (int unsigned counter = 0; counter < NUM_COUNTERS; counter++) begin
         if (counter_read_low[counter]) begin
-          counter_latch_q[counter] <= counter_q[counter][COUNTER_WIDTH-1:CounterWordWidth];
+          counter_latch_q[counter] <= counter_next[counter][COUNTER_WIDTH-1:CounterWordWidth];
         end
       end
     end
   end
 
   // READ DATA
+  // A low word is read from the counter's next value, which is the count at the start of the
+  // cycle in which the read completes. The latch takes the high word of the same value.
 
   assign rule_value_padded = {RuleValuePadWidth'(0), rule_value_q};
 
@@ -423,12 +453,24 @@ module cal_regs
         if ((32'(counter_index) == counter) && counter_high) begin
           read_value = counter_latch_q[counter];
         end else if (32'(counter_index) == counter) begin
-          read_value = counter_q[counter][CounterWordWidth-1:0];
+          read_value = counter_next[counter][CounterWordWidth-1:0];
         end
       end
     end
   end
 
-  assign prdata = (apb_access && !write_q && !pslverr) ? read_value : '0;
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      prdata_q     <= '0;
+      read_error_q <= 1'b0;
+    end else if (read_first) begin
+      prdata_q     <= access_error ? '0 : read_value;
+      read_error_q <= access_error;
+    end else if (read_ready_q) begin
+      prdata_q <= '0;
+    end
+  end
+
+  assign prdata = prdata_q;
 
 endmodule

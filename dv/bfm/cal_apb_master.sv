@@ -102,7 +102,7 @@ module cal_apb_master
   end
 
   // QUEUED TRANSFERS
-  // Transfers posted together run back to back, one completion every two cycles.
+  // Transfers posted together run back to back, a write every two cycles and a read every three.
   function automatic longint post(input bit write, input logic [APB_ADDR_WIDTH-1:0] addr,
                                   input logic [APB_DATA_WIDTH-1:0] wdata, input logic [3:0] strb);
     longint ticket;

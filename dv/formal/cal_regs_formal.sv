@@ -29,6 +29,7 @@ module cal_regs_formal
   logic started_q = 1'b0;
   logic setup_q;  // last cycle was a setup phase
   logic waiting_q;  // last cycle was an access phase without pready
+  logic read_waited_q;  // last cycle was a read access out of reset without pready
   logic [APB_ADDR_WIDTH-1:0] paddr_q;
   logic pwrite_q;
   logic [APB_DATA_WIDTH-1:0] pwdata_q;
@@ -62,14 +63,17 @@ module cal_regs_formal
   assign write_done = complete && pwrite && !pslverr;
 
   always_ff @(posedge clk) begin
-    setup_q   <= started_q && psel && !penable;
-    waiting_q <= started_q && access && !pready;
+    setup_q   <= psel && !penable;
+    waiting_q <= access && !pready;
+    read_waited_q <= started_q && rst_n && access && !pwrite && !pready;
     paddr_q   <= paddr;
     pwrite_q  <= pwrite;
     pwdata_q  <= pwdata;
     pstrb_q   <= pstrb;
   end
 
+  // The master keeps the protocol through reset, because the slave's access flag is taken
+  // from the bus of the cycle before, also in the last cycle of reset.
   always_comb begin
     assume (!penable || psel);
     if (setup_q || waiting_q) begin
@@ -122,8 +126,10 @@ module cal_regs_formal
     if (!rst_n) begin
       assert (!pready);
     end else begin
-      // every other access completes in its first access cycle, also right after reset
-      assert (!access || command_access || pready);
+      // every other write completes in its first access cycle, also right after reset, and
+      // every read in its second
+      assert (!access || !pwrite || command_access || pready);
+      assert (!access || pwrite || (pready == read_waited_q));
       assert (!pslverr || complete);
       // a command is passed on once, in the first cycle of its own access
       assert (!regs_update_cmd_valid || (command_access && !issued_q));

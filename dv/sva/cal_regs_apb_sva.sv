@@ -82,8 +82,8 @@ module cal_regs_apb_sva
 
   // ACCESS TIMING
   apb_first_cycle :
-  assert property (disable iff (!rst_n) (access && !command_access) |-> pready)
-  else $error("%m: access other than a rule command waited");
+  assert property (disable iff (!rst_n) (access && pwrite && !command_access) |-> pready)
+  else $error("%m: write other than a rule command waited");
 
   apb_error_completes :
   assert property (disable iff (!rst_n) pslverr |-> complete)

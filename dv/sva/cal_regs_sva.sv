@@ -18,6 +18,7 @@ module cal_regs_sva
     input logic                                          update_regs_done,
     input logic                                          regs_hash_sel,
     input logic                                          command_wait_q,
+    input logic                                          access_q,
     input logic [APB_ADDR_WIDTH-1:0]                     address_q,
     input logic                                          write_q,
     input logic                                          counters_clear,
@@ -96,15 +97,28 @@ module cal_regs_sva
   assert property ((psel && penable && pready && pslverr) |-> (prdata == '0))
   else $error("%m: refused access returned data");
 
+  // The access phase is known from flops, one cycle after the bus showed it.
+  regs_access_from_flops :
+  assert property (access_q == (psel && penable))
+  else $error("%m: access flag differs from the bus");
+
   // The access phase decodes the transfer captured in the setup phase.
   regs_captured_transfer :
   assert property ((psel && penable) |-> ((address_q == paddr) && (write_q == pwrite)))
   else $error("%m: captured transfer differs from the bus");
 
-  // Every access but a command write completes in its first access cycle.
+  // Every write but a command completes in its first access cycle, every read in its second.
   apb_single_cycle :
-  assert property ((psel && penable && !(pwrite && (paddr == REG_RULE_CMD))) |-> pready)
-  else $error("%m: access to 0x%03h waited", paddr);
+  assert property ((psel && penable && pwrite && (paddr != REG_RULE_CMD)) |-> pready)
+  else $error("%m: write to 0x%03h waited", paddr);
+
+  apb_read_wait_state :
+  assert property ((psel && !penable && !pwrite) |=> !pready)
+  else $error("%m: read of 0x%03h completed without a wait state", paddr);
+
+  apb_read_one_wait :
+  assert property ((psel && penable && !pwrite && !pready) |=> pready)
+  else $error("%m: read of 0x%03h waited more than one cycle", paddr);
 
   apb_command_wait_bounded :
   assert property (32'(wait_cycles_q) <= CommandWaitMax)
@@ -125,8 +139,8 @@ module cal_regs_sva
   else $error("%m: command completion without a command");
 
   regs_hash_select_in_access :
-  assert property (regs_hash_sel |-> (psel && penable && pready))
-  else $error("%m: hash window selected outside a completing access");
+  assert property (regs_hash_sel |-> (psel && penable && (pwrite ? pready : !pready)))
+  else $error("%m: hash window selected outside the first cycle of an access");
 
   // COUNTERS
   // The counter words are decoded here from the bus, not from the slave's own decode.
@@ -136,6 +150,7 @@ module cal_regs_sva
   logic [NUM_COUNTERS-1:0] counter_write_high;
   logic [NUM_COUNTERS-1:0] counter_read_low;
   logic [NUM_COUNTERS-1:0] counter_read_high;
+  logic [NUM_COUNTERS-1:0] counter_read_wait;
 
   assign counter_offset = paddr - REG_COUNTER0;
   assign counter_complete = psel && penable && pready && (paddr >= REG_COUNTER0) &&
@@ -150,6 +165,9 @@ module cal_regs_sva
     assign counter_write_high[counter] = selected && pwrite && !pslverr && counter_offset[2];
     assign counter_read_low[counter] = selected && !pwrite && !counter_offset[2];
     assign counter_read_high[counter] = selected && !pwrite && counter_offset[2];
+    assign counter_read_wait[counter] = psel && penable && !pready && !pwrite && (paddr >=
+        REG_COUNTER0) && (32'(counter_offset) < NUM_COUNTERS * COUNTER_STRIDE) && (paddr[1:0] ==
+        2'b00) && (32'(counter_offset >> $clog2(COUNTER_STRIDE)) == counter) && !counter_offset[2];
   end
 
   regs_counter_strobe_refused :
@@ -165,6 +183,7 @@ module cal_regs_sva
   else $error("%m: counters not cleared");
 
   for (genvar counter = 0; counter < NUM_COUNTERS; counter++) begin : g_counter
+    // The latch is taken with the read data, in the wait state of the low word read.
     // Each counter steps by its own event of the cycle before, unless that cycle cleared or wrote it.
     regs_counter_step :
     assert property ((!counters_clear && !counter_write_low[counter] && !counter_write_high[counter])
@@ -209,7 +228,7 @@ module cal_regs_sva
     else $error("%m: counter %0d latch not taken at the low word read", counter);
 
     regs_latch_held :
-    assert property (!counter_read_low[counter] |=> $stable(counter_latch_q[counter]))
+    assert property (!counter_read_wait[counter] |=> $stable(counter_latch_q[counter]))
     else $error("%m: counter %0d latch changed without a low word read", counter);
   end
 
@@ -232,6 +251,7 @@ bind cal_regs cal_regs_sva u_cal_regs_sva (
     .update_regs_done     (update_regs_done),
     .regs_hash_sel        (regs_hash_sel),
     .command_wait_q       (command_wait_q),
+    .access_q             (access_q),
     .address_q            (address_q),
     .write_q              (write_q),
     .counters_clear       (counters_clear),

@@ -244,9 +244,11 @@ module tb_fce;
     bit           error;
     string        message;
     int           allowed;
-    allowed = (cycle - reset_end_cycle < 8) ? 8 : 0;
+    int           required;
+    allowed  = (cycle - reset_end_cycle < 8) ? 8 : (pwrite ? 0 : 1);
+    required = (cycle - reset_end_cycle < 8 || pwrite) ? 0 : 1;
     if (pwrite && paddr == REG_RULE_CMD) allowed = CAL_MODEL_PREPARE_MAX;
-    if (apb_waits <= allowed) checks++;
+    if (apb_waits <= allowed && apb_waits >= required) checks++;
     else fail($sformatf("APB access 0x%03h took %0d wait cycles", paddr, apb_waits));
     if (pslverr) apb_errors_seen++;
     if (pwrite) begin
