@@ -82,6 +82,13 @@ Rule search
 
 Rules live in two single-port banks of 2,048 rows with two slots per row. A rule sits in bank A at row hA or in bank B at row hB, both taken from one Toeplitz hash of the masked value and group with a fixed internal key. A group probe reads both rows in one cycle. Each search probes its groups in decreasing order of their priority bound and stops when its best match outranks every remaining bound. Several searches are interleaved so that a probe issues every cycle while any search has work.
 
+Each slot also keeps the high 9 bits of its rule's row in the other bank. The relocation search needs that row for every resident it reads, four per cycle, and hashing each resident's 332-bit value and group again took four Toeplitz trees of 11 bits. With the kept bits it hashes only the low 2 bits. The update controller writes the kept bits with every rule it places: a new rule gets its other candidate row, and a moved rule gets the row it leaves. A slot is 370 bits, so a row of two slots fills 740 of the 741 bits of its nineteen 2048 x 39 macros. To keep more bits the rows would need a twentieth macro per bank.
+
+Register slave
+--------------
+
+``cal_regs`` captures the APB address, direction and strobe check in the setup phase, and a flop marks the access phase one cycle late from the same bus signals. The decode, the error check and the read multiplexer then start from flops, and ``prdata``, ``pready`` and ``pslverr`` are flop outputs or depend only on flops and the update controller's answer. A read spends its first access cycle loading ``prdata`` into a register with ``pready`` low. A counter's low word is read from the counter's next value, which is the count at the start of the cycle in which the read completes, and the high-word latch takes the same value in that first cycle. Writes complete in their first access cycle as before.
+
 Update sequence
 ---------------
 

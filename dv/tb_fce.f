@@ -27,6 +27,7 @@ dv/sva/cal_rule_search_sva.sv
 dv/sva/cal_search_groups_sva.sv
 dv/sva/cal_search_probe_sva.sv
 dv/sva/cal_update_ctrl_sva.sv
+dv/sva/cal_update_store_sva.sv
 dv/sva/cal_frag_table_sva.sv
 dv/sva/cal_frag_park_sva.sv
 dv/tb/tb_fce.sv

@@ -16,5 +16,6 @@ dv/sva/cal_search_groups_sva.sv
 dv/sva/cal_search_probe_sva.sv
 dv/sva/cal_rule_search_sva.sv
 dv/sva/cal_update_ctrl_sva.sv
+dv/sva/cal_update_store_sva.sv
 dv/sva/cal_update_ctrl_progress_sva.sv
 dv/unit/search/tb_search.sv

@@ -31,6 +31,12 @@ package cal_search_pkg;
   localparam logic [RELOC_NODES-1:0] RELOC_NODE_BANK = 14'b11_1100_0000_1110;
   localparam int unsigned RELOC_STEPS = 3;  // at most two moves and the new rule
 
+  // A slot keeps the high bits of its rule's row in the other bank, so the relocation search
+  // hashes only the low bits of a resident again. Two slots of 370 bits fill 740 of the 741
+  // bits of a row of 2048 x 39 macros, so the kept bits cost no macro.
+  localparam int unsigned STORE_OTHER_KEPT_WIDTH = 9;
+  localparam int unsigned STORE_OTHER_HASHED_WIDTH = STORE_ROW_WIDTH - STORE_OTHER_KEPT_WIDTH;
+
   // RANK HELPERS
   // Lowest set bit of a group vector as {found, index}, by a balanced tree.
   function automatic logic [GROUP_WIDTH:0] first_one(logic [NUM_GROUPS-1:0] bits);
@@ -79,11 +85,12 @@ package cal_search_pkg;
 
   // STORE LAYOUT
   typedef struct packed {
-    logic                        valid;
-    cal_key_t                    value;           // masked by the group mask
-    logic [GROUP_WIDTH-1:0]      group;
-    logic [PRIORITY_WIDTH-1:0]   priority_level;
-    logic [RULE_INDEX_WIDTH-1:0] index;
+    logic                              valid;
+    cal_key_t                          value;           // masked by the group mask
+    logic [GROUP_WIDTH-1:0]            group;
+    logic [PRIORITY_WIDTH-1:0]         priority_level;
+    logic [RULE_INDEX_WIDTH-1:0]       index;
+    logic [STORE_OTHER_KEPT_WIDTH-1:0] other_row;       // high bits of the row in the other bank
   } cal_store_slot_t;
 
   typedef cal_store_slot_t [STORE_SLOTS-1:0] cal_store_row_t;

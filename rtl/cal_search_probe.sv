@@ -9,7 +9,10 @@ module cal_search_probe
     // pending rule of the update in flight, seen by searches requested after the update point
     input  logic                                                       patch_valid,
     input  logic                                                       patch_insert,
+    // The kept other-row bits of the pending rule are for the relocation search only.
+    /* verilator lint_off UNUSEDSIGNAL */
     input  cal_store_slot_t                                            patch_slot,
+    /* verilator lint_on UNUSEDSIGNAL */
     input  logic                                                       current_epoch,
     // requests from the decision stage
     input  logic                                                       req_valid,

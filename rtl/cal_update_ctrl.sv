@@ -145,6 +145,7 @@ module cal_update_ctrl
   cal_store_loc_t path_dst_loc;
   cal_store_loc_t path_src_loc;
   logic path_move;
+  logic [STORE_OTHER_KEPT_WIDTH-1:0] path_other_kept;
 
   // STORE WRITE
   logic [HoldCountWidth-1:0] hold_count_q;
@@ -182,25 +183,26 @@ module cal_update_ctrl
   assign path_advance = (state_q == StateStoreWrite) && (cmd_q.cmd != CMD_DELETE) && path_move;
 
   cal_update_reloc u_reloc (
-      .clk          (clk),
-      .rst_n        (rst_n),
-      .load         (reloc_load),
-      .new_value    (masked_value),
-      .rule_group   (cmd_q.group),
-      .rule_value   (cmd_q.value),
-      .read_step    (reloc_read),
-      .bank_rdata   (search_update_bank_rdata),
-      .path_start   (plan_take),
-      .path_advance (path_advance),
-      .read_row     (reloc_read_row),
-      .read_last    (reloc_read_last),
-      .row_duplicate(row_duplicate),
-      .row_free     (row_free),
-      .plan_found   (plan_found),
-      .plan_loc     (plan_loc),
-      .path_dst_loc (path_dst_loc),
-      .path_src_loc (path_src_loc),
-      .path_move    (path_move)
+      .clk            (clk),
+      .rst_n          (rst_n),
+      .load           (reloc_load),
+      .new_value      (masked_value),
+      .rule_group     (cmd_q.group),
+      .rule_value     (cmd_q.value),
+      .read_step      (reloc_read),
+      .bank_rdata     (search_update_bank_rdata),
+      .path_start     (plan_take),
+      .path_advance   (path_advance),
+      .read_row       (reloc_read_row),
+      .read_last      (reloc_read_last),
+      .row_duplicate  (row_duplicate),
+      .row_free       (row_free),
+      .plan_found     (plan_found),
+      .plan_loc       (plan_loc),
+      .path_dst_loc   (path_dst_loc),
+      .path_src_loc   (path_src_loc),
+      .path_move      (path_move),
+      .path_other_kept(path_other_kept)
   );
 
   // The group mask stays with the command for the stale test of the flow cache.
@@ -228,7 +230,8 @@ module cal_update_ctrl
           value: cmd_q.value,
           group: cmd_q.group,
           priority_level: cmd_q.priority_level,
-          index: cmd_q.index
+          index: cmd_q.index,
+          other_row: '0
       };
 
   always_comb begin
@@ -240,8 +243,10 @@ module cal_update_ctrl
       write_row[dst_loc.slot].valid = 1'b0;
     end else if (path_move) begin
       write_row[dst_loc.slot] = moved_slot;
+      write_row[dst_loc.slot].other_row = path_other_kept;
     end else begin
       write_row[dst_loc.slot] = new_slot;
+      write_row[dst_loc.slot].other_row = path_other_kept;
     end
   end
 

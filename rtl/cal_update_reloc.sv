@@ -3,25 +3,26 @@ module cal_update_reloc
   import cal_pkg::*;
   import cal_search_pkg::*;
 (
-    input  logic                                                  clk,
-    input  logic                                                  rst_n,
-    input  logic                                                  load,
-    input  cal_key_t                                              new_value,
-    input  logic           [GROUP_WIDTH-1:0]                      rule_group,
-    input  cal_key_t                                              rule_value,
-    input  logic                                                  read_step,
-    input  cal_store_row_t [STORE_BANKS-1:0]                      bank_rdata,
-    input  logic                                                  path_start,
-    input  logic                                                  path_advance,
-    output logic           [STORE_BANKS-1:0][STORE_ROW_WIDTH-1:0] read_row,
-    output logic                                                  read_last,
-    output logic                                                  row_duplicate,
-    output logic                                                  row_free,
-    output logic                                                  plan_found,
-    output cal_store_loc_t                                        plan_loc,
-    output cal_store_loc_t                                        path_dst_loc,
-    output cal_store_loc_t                                        path_src_loc,
-    output logic                                                  path_move
+    input  logic                                                             clk,
+    input  logic                                                             rst_n,
+    input  logic                                                             load,
+    input  cal_key_t                                                         new_value,
+    input  logic           [           GROUP_WIDTH-1:0]                      rule_group,
+    input  cal_key_t                                                         rule_value,
+    input  logic                                                             read_step,
+    input  cal_store_row_t [           STORE_BANKS-1:0]                      bank_rdata,
+    input  logic                                                             path_start,
+    input  logic                                                             path_advance,
+    output logic           [           STORE_BANKS-1:0][STORE_ROW_WIDTH-1:0] read_row,
+    output logic                                                             read_last,
+    output logic                                                             row_duplicate,
+    output logic                                                             row_free,
+    output logic                                                             plan_found,
+    output cal_store_loc_t                                                   plan_loc,
+    output cal_store_loc_t                                                   path_dst_loc,
+    output cal_store_loc_t                                                   path_src_loc,
+    output logic                                                             path_move,
+    output logic           [STORE_OTHER_KEPT_WIDTH-1:0]                      path_other_kept
 );
 
   localparam int unsigned StepWidth = 3;
@@ -38,11 +39,13 @@ module cal_update_reloc
   logic [STORE_ROW_WIDTH-1:0] new_row_a;
   logic [STORE_ROW_WIDTH-1:0] new_row_b;
   logic [STORE_BANKS-1:0][STORE_SLOTS-1:0][STORE_BANKS-1:0][STORE_ROW_WIDTH-1:0] resident_rows;
+  logic [STORE_BANKS-1:0][STORE_SLOTS-1:0][STORE_ROW_WIDTH-1:0] other_rows;
   logic [RELOC_NODE_WIDTH-1:0] plan_node;
   logic plan_slot;
   logic [RELOC_NODE_WIDTH-1:0] path_node_q;
   logic path_slot_q;
   logic [RELOC_NODE_WIDTH-1:0] path_parent;
+  logic [RELOC_NODE_WIDTH-1:0] path_other_node;
 
   function automatic logic [RELOC_NODE_WIDTH-1:0] node_parent(logic [RELOC_NODE_WIDTH-1:0] node);
     return (node >> 1) - 1'b1;
@@ -70,7 +73,8 @@ module cal_update_reloc
       .row_b(new_row_b)
   );
 
-  // Only the row in the other bank of each resident is used, and synthesis drops the rest.
+  // A resident's other row is its kept high bits and the low bits hashed here again. Synthesis
+  // drops the hash bits that are not used.
   /* verilator lint_off UNUSEDSIGNAL */
   for (genvar bank = 0; bank < STORE_BANKS; bank++) begin : g_resident_bank
     for (genvar slot = 0; slot < STORE_SLOTS; slot++) begin : g_resident_slot
@@ -80,6 +84,11 @@ module cal_update_reloc
           .row_a(resident_rows[bank][slot][0]),
           .row_b(resident_rows[bank][slot][1])
       );
+
+      assign other_rows[bank][slot] = {
+        bank_rdata[bank][slot].other_row,
+        resident_rows[bank][slot][1-bank][STORE_OTHER_HASHED_WIDTH-1:0]
+      };
     end
   end
   /* verilator lint_on UNUSEDSIGNAL */
@@ -144,10 +153,10 @@ module cal_update_reloc
         node_free_q[last_node_a_q][slot] <= !bank_rdata[0][slot].valid;
         node_free_q[last_node_b_q][slot] <= !bank_rdata[1][slot].valid;
         if (32'(last_node_a_q) < RELOC_PARENTS) begin
-          node_row_q[RELOC_NODE_WIDTH'({last_node_a_q, 1'b0} + 5'd2 + 5'(slot))] <= resident_rows[0][slot][1];
+          node_row_q[RELOC_NODE_WIDTH'({last_node_a_q, 1'b0}+5'd2+5'(slot))] <= other_rows[0][slot];
         end
         if (32'(last_node_b_q) < RELOC_PARENTS) begin
-          node_row_q[RELOC_NODE_WIDTH'({last_node_b_q, 1'b0} + 5'd2 + 5'(slot))] <= resident_rows[1][slot][0];
+          node_row_q[RELOC_NODE_WIDTH'({last_node_b_q, 1'b0}+5'd2+5'(slot))] <= other_rows[1][slot];
         end
       end
     end
@@ -214,6 +223,10 @@ module cal_update_reloc
           row: node_row_q[path_parent],
           slot: path_node_q[0]
       };
+
+  // A moved rule's other row is the row it leaves. The new rule's is its other candidate row.
+  assign path_other_node = path_move ? path_parent : {3'd0, !path_node_q[0]};
+  assign path_other_kept = node_row_q[path_other_node][STORE_ROW_WIDTH-1-:STORE_OTHER_KEPT_WIDTH];
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin

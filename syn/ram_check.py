@@ -16,7 +16,7 @@ FLOP_BITS_MAX = 4096
 MEMORIES = [
     ("cal_sram_sp", 256, 328, 8, "cache key"),
     ("cal_sram_sp", 256, 24, 8, "cache result"),
-    ("cal_sram_sp", 2048, 722, 2, "rule store bank"),
+    ("cal_sram_sp", 2048, 740, 2, "rule store bank"),
     ("cal_sram_sp", 4096, 29, 1, "action"),
     ("cal_sram_sp", 256, 39, 1, "fragment result"),
     ("cal_regfile", 16, 328, 1, "mask groups"),
