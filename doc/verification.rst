@@ -83,7 +83,7 @@ Scoreboard
 * Series order. A fragment that leaves with its series' result must be the oldest open fragment of that series.
 * Every field of every result equals the model's, or for a fragment that waits on its series lies in the allowed set above. ``FRAG_TIMEOUT`` must equal the number of results that left with that code.
 * Register reads equal the model wherever the value is predictable (status bits and the cache counters are checked by the tests).
-* Every access completes in its first access cycle, except ``RULE_CMD`` writes (at most 32 wait cycles) and the first cycles after reset.
+* Every write completes in its first access cycle, except ``RULE_CMD`` writes (at most 32 wait cycles), and every read completes in its second. The first cycles after reset are exempt.
 * A watchdog ends a test with ``$fatal`` after 20,000 cycles without progress while headers are open.
 
 Port assertions

@@ -42,3 +42,12 @@ if {[llength $undriven] > 0} {
 puts "ELAB $top: no undriven net"
 
 yosys tee -o [file rootname $netlist].stat stat
+
+# PORT TO PORT PATHS
+# The SDC gives every port 30% of the cycle outside the block, so no output may follow an
+# input within a cycle. Flops and macros are removed and the input cone of the outputs checked.
+yosys delete {t:$dff} {t:$adff} {t:$dffe} {t:$adffe} {t:$sdff} {t:$sdffe} {t:$sdffce} \
+    {t:$aldff} {t:$aldffe} {t:$dffsr} {t:$dffsre} {t:$mem*} {t:fakeram*} {t:fakeregfile*}
+yosys select -set output_cone o:* %ci*
+yosys select -assert-none @output_cone i:* %i
+puts "ELAB $top: no combinational path from an input port to an output port"
