@@ -793,7 +793,7 @@ With no update in flight, ``HIT``, ``MISS``, ``EVICT`` and, once the engine is e
 Reset
 -----
 
-``rst_n`` asserts asynchronously, and its deassertion is synchronized inside the engine. The fragment table shares the engine reset, so its series, parked fragments and queued write-backs are cleared in the same cycle as the cache and the miss tracker. While ``rst_n`` is low, and until the synchronized reset ends, ``hdr_ready``, ``pready`` and ``res_valid`` are low, so no port accepts or offers a transfer. A header or an APB access offered during that time waits.
+``rst_n`` asserts asynchronously, and its deassertion is synchronized inside the engine. The fragment table shares the engine reset, so its series, parked fragments and queued write-backs are cleared in the same cycle as the cache and the miss tracker. While ``rst_n`` is low, and until the synchronized reset ends, ``hdr_ready``, ``pready`` and ``res_valid`` are low, so no port accepts or offers a transfer. A header or an APB access offered during that time waits. The APB master must keep such an access on the bus, because the engine takes its access phase from the bus signals of the cycle before.
 
 Reset clears the cache and fragment table state, the RSS copies, the cache hash key and every register to their reset values. The rule store and action RAM are cleared by an init sweep of at most 4,096 cycles that starts when reset ends. Until the sweep ends, ``hdr_ready`` stays low and rule commands complete with ``BUSY``, while every other register access works from the first cycle after reset. The engine leaves reset disabled, and software sets ``CTRL.enable`` after configuring it. A reset in mid-traffic drops every header in flight without a result, parked fragments included.
 
