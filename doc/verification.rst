@@ -448,7 +448,7 @@ The same properties are written as concurrent assertions in bound checkers, so e
      - full size (4-entry FIFO), k-induction depth 3
      - ``cal_result_arb_count_sva``
    * - ``regs``
-     - ``pready`` low in reset, every access other than ``RULE_CMD`` completes in its first access cycle (also right after reset), ``pslverr`` only when completing, a command passed on once, completed only with its answer and with ``pslverr`` when it failed, carrying the staged fields
+     - ``pready`` low in reset, every write other than ``RULE_CMD`` completes in its first access cycle (also right after reset) and every read in its second, ``pslverr`` only when completing, a command passed on once, completed only with its answer and with ``pslverr`` when it failed, carrying the staged fields
      - full size, k-induction depth 6
      - ``cal_regs_apb_sva``
 
@@ -459,7 +459,8 @@ Notes on the proofs:
 * The ``update_ctrl`` proof runs twice. In task ``cut`` the relocation search (``cal_update_reloc``) is cut and its outputs are free, except that it is assumed to finish its reads within eight cycles and to plan at most two moves. Task ``full`` keeps the relocation search.
 * The ``result_arb`` harness models the pipeline entry from the ports, with the action RAM word in place of the action when ``cache_arb_use_act_ram_s10`` is set and the fragment table result in place of the cache result. It assumes that the flow cache and the fragment table never both have an S10 result, that both stop in the cycle after ``arb_cache_full``, that a released miss or parked fragment holds until taken, and that two sources never offer the same handle in one cycle.
 * The bound checker ``cal_result_arb_count_sva`` counts only the flow cache and tracker sources and has no write-back check. The fragment sources and the write-back are covered by the proof alone.
-* ``regs`` is proved against its ports as they are on the main branch.
+* ``regs`` is proved against its ports as they are on the main branch. Its harness keeps the APB protocol through reset, because the slave takes the access phase from a flop loaded in every cycle, also in reset.
+* The placement of rules that the update controller writes has no proof. The bound checker ``cal_update_store_sva`` checks in ``tb_search`` and ``tb_fce`` that every valid slot written goes to its own hashed row and carries the kept bits of its other row, and that the rows the relocation search reads carry them too.
 * The round-robin picks inside ``cal_search_probe`` are functions of that module and have no proof.
 
 Proof results
