@@ -126,7 +126,7 @@ Known issues
 Each line is a missed target, a failing test, an unbuilt feature or a known weakness, with its reason.
 
 - The hit ratio on the capacity trace is 88.2% against the target of 90% (``fce_zipf_capacity``, a known failure). The trace follows the flow statistics of the reference document "Hardware acceleration of traffic classifiers" (chapter on flow caching), and most of its flows are short: 23,604 flows in 200,000 headers, with about as many misses. Nearly every miss is the first header of a new flow, so no replacement policy or cache size would reach 90% on this trace, and it says little about replacement. ``fce_zipf_order`` touches only 360 flows in 20,000 headers, so its 98.2% mostly reflects cold misses.
-- Setup timing after synthesis is missed by 418.3 ps at the slow corner (``make synth``). The failing paths start at the fragment table's D register (``decide_set_d``) and run through its range and set checks into the bypass decision, the cache's pop and the pipeline hold, ending in the fragment result RAM, the miss tracker's chain counts and other flops that the hold enables. The decision has to move a cycle earlier or the hold has to be taken from a flop, as the cache's own hold is. The APB read path from ``psel`` and ``paddr`` to ``prdata`` also fails, by 195.9 ps, because the 64-bit counters widened the read multiplexer and the read data is combinational within the access cycle.
+- Setup timing after synthesis is missed by 418.3 ps at the slow corner (``make synth``). The failing paths start at the fragment table's D register (``decide_set_d``) and run through its range and set checks into the bypass decision, the cache's pop and the pipeline hold, ending in the fragment result RAM, the miss tracker's chain counts and other flops that the hold enables. The decision has to move a cycle earlier or the hold has to be taken from a flop, as the cache's own hold is. The APB path from ``psel`` to ``prdata`` failed by 195.9 ps in that run. The read data is now registered, with one wait state per read, and ``make elab`` fails on any combinational path from an input port to an output port. ``make synth`` has not been run again since, so the figures above still show the old path.
 - Three fragment tests fail and are listed in ``dv/known_failures.txt``. ``fce_frag_dense`` releases a parked fragment 2,432 cycles after its first fragment's result, past the test plan's bound of 1,024 cycles, which points at the write-back and release slots of the single-port result RAM. ``fce_frag_miss_timeout`` sends lookups into the window where the model cannot decide a timeout, and ``fce_frag_tunnel`` fails on the model's series match for inner fragments with a nonzero VNI. Both are testbench faults that are not yet settled, so inner fragments in tunnels and a timeout with the first fragment still in the miss tracker are not yet checked at the top level.
 - The fragment generation is 12 bits. A first fragment's write-back is taken for current if its entry was allocated a multiple of 4,096 times while the write-back was in flight, and no bound on that flight time has been proven (design review F1). With the earlier 5-bit generation a short timeout made this reachable.
 - The single-port fragment result RAM limits a stream of short fragmented datagrams to about one fragment every two cycles, and each forced fragment slot costs up to three cycles of D (design review F2). The rate is not measured by a test.
@@ -135,7 +135,8 @@ Each line is a missed target, a failing test, an unbuilt feature or a known weak
 - The reference model leaves two fragment points to the tests to avoid, because the specification does not settle them: whether a first fragment with a parser exception records its byte range when it fails a range check elsewhere in its series, and whether a last fragment that ends below a recorded range is refused.
 - ``make pnr`` has completed on no unit yet. A layout of ``cal_hash`` (34,889 cells, 41% utilization after detailed placement) reached detailed routing and was stopped there, at 60% of an iteration with 5,169 violations, so it gave no sign-off figure. The top assembly from unit abstracts has not been run, and it still needs a floorplan with a pin placement for each unit, because the flow places the pins of a unit on its own.
 - Coverage and formal are not closed. ``make coverage`` has not finished a full run, because the instrumented testbenches take longer to build than the machine allowed, and per-unit figures exist only for the flow cache tests. ``make formal`` passes its eleven proofs, but the merge pool is proved on slots 0 to 7 only: the proof over all 64 slots timed out after 600 s, and the miss tracker is proved to depth 8 only. The concurrent versions of the formal properties in ``dv/sva`` are not yet bound in the testbenches, apart from the update controller's progress check in ``tb_search``, and ``cal_result_arb_count_sva`` still follows only the cache and tracker sources.
-- Wide logic that does no work has been found but not removed: six 328-bit key compares and four buffered keys around the install buffer in ``cal_flow_cache`` (about 2,600 cells and 1,312 flops), and four resident-row Toeplitz hashes in ``cal_update_reloc`` (about 9,000 cells) that a stored alternate row would replace. These counts are estimates from the widths.
+- Wide logic that does no work has been found but not removed: six 328-bit key compares and four buffered keys around the install buffer in ``cal_flow_cache`` (about 2,600 cells and 1,312 flops, an estimate from the widths).
+- The relocation search in ``cal_update_reloc`` still hashes the low 2 bits of the other row of each of the four residents it reads per cycle. A store slot keeps only the high 9 bits of that row, because two slots of 370 bits fill the nineteen 2048 x 39 macros of a bank to one bit. Keeping the rows in their slots took a synthesis of ``cal_update_ctrl`` alone (``syn/synth.py --top cal_update_ctrl`` with its five files) from 24,384 to 22,403 cells.
 - CI runs the mutants of the parser, the rule search and the update controller only (``make mutants-check``). The flow cache, miss tracker and fragment table join once their rows have been run on the current top level. The hash and register rows need ``tb_fce``, whose build alone takes longer than CI allows for mutants, so they stay with ``make mutants``. Of 28 rows in ``dv/mutants/mutants.tsv``, 21 are killed, one is proved equivalent by eqy, one survives as a test gap (M12 in the miss tracker, with the stimulus that would kill it), and five (hash and registers) have not been run on the current top level. M23 left the table because the fragment table line it changed is gone. The table was first committed after its runs had started, although it was drawn before them.
 - During an insert, a valid way whose key matches the new rule is stale even when a post-update search filled it, so such a flow gets no hits until commit. A per-way epoch bit would avoid this.
 - A flow that keeps merging into a miss entry in every cycle in which its chain would empty keeps that entry from requesting its fill while no update runs. Results stay correct and leave through the chain, but the way stays pending.
