@@ -32,7 +32,8 @@ function automatic counter_access_t counter_write_access(input int counter, inpu
   return '{write: 1'b1, addr: counter_addr(counter, high), data: data, strb: strb};
 endfunction
 
-// Posts the accesses together so that they complete on every second edge.
+// Posts the accesses together, so that a write completes two edges after the access before it
+// and a read, with its wait state, three edges after it.
 task automatic counter_burst(input counter_access_t accesses[$], output counter_done_t done[$]);
   longint tickets[$];
   done.delete();
@@ -47,11 +48,9 @@ task automatic counter_burst(input counter_access_t accesses[$], output counter_
     done.push_back(result);
   end
   for (int index = 1; index < done.size(); index++) begin
-    check(done[index].edge_number == done[index-1].edge_number + 2, $sformatf(
-          "burst access %0d completed %0d edges after the one before",
-          index,
-          done[index].edge_number - done[index-1].edge_number
-          ));
+    check(done[index].edge_number == done[index-1].edge_number + (accesses[index].write ? 2 : 3),
+          $sformatf("burst access %0d completed %0d edges after the one before", index,
+                    done[index].edge_number - done[index-1].edge_number));
   end
 endtask
 
@@ -198,7 +197,7 @@ task automatic test_counters_access();
 endtask
 
 // 64-BIT READS ACROSS A CARRY
-// Reads of STALL spaced by 2 cycles inside a pair and 4 cycles between pairs, with the phase
+// Reads of STALL spaced by 3 cycles inside a pair and 6 cycles between pairs, with the phase
 // moved by one cycle each round so that a pair falls on each side of the carry.
 task automatic counters_stall_carry(input int round, inout int straddles);
   counter_access_t accesses[$];
@@ -329,27 +328,27 @@ task automatic test_counters_write_event();
   reg_read(counter_addr(COUNT_STALL, 1'b0), high);
   reg_read(counter_addr(COUNT_STALL, 1'b1), high);
 
-  // Low-word write, then reads two and four cycles later
+  // Low-word write, then reads three and six cycles later
   accesses.delete();
   accesses.push_back(counter_write_access(COUNT_STALL, 1'b0, 32'h0000_1000));
   accesses.push_back(counter_read_access(COUNT_STALL, 1'b0));
   accesses.push_back(counter_read_access(COUNT_STALL, 1'b1));
   counter_burst(accesses, done);
-  check({done[2].data, done[1].data} == {high, 32'h0000_1001}, $sformatf(
-        "STALL 0x%08h_%08h after a low-word write, expected 0x%08h_00001001",
+  check({done[2].data, done[1].data} == {high, 32'h0000_1002}, $sformatf(
+        "STALL 0x%08h_%08h after a low-word write, expected 0x%08h_00001002",
         done[2].data,
         done[1].data,
         high
         ));
 
-  // Low word written to all ones, the next event carries
+  // Low word written to all ones, the next event carries and one more follows before the read
   accesses.delete();
   accesses.push_back(counter_write_access(COUNT_STALL, 1'b0, 32'hFFFF_FFFF));
   accesses.push_back(counter_read_access(COUNT_STALL, 1'b0));
   accesses.push_back(counter_read_access(COUNT_STALL, 1'b1));
   counter_burst(accesses, done);
-  check({done[2].data, done[1].data} == {high + 32'd1, 32'd0}, $sformatf(
-        "STALL 0x%08h_%08h after writing all ones, expected 0x%08h_00000000",
+  check({done[2].data, done[1].data} == {high + 32'd1, 32'd1}, $sformatf(
+        "STALL 0x%08h_%08h after writing all ones, expected 0x%08h_00000001",
         done[2].data,
         done[1].data,
         high + 1
@@ -362,8 +361,8 @@ task automatic test_counters_write_event();
   accesses.push_back(counter_read_access(COUNT_STALL, 1'b0));
   accesses.push_back(counter_read_access(COUNT_STALL, 1'b1));
   counter_burst(accesses, done);
-  check({done[3].data, done[2].data} == {32'h0000_0043, 32'd0}, $sformatf(
-        "STALL 0x%08h_%08h after a high-word write on the carry, expected 0x00000043_00000000",
+  check({done[3].data, done[2].data} == {32'h0000_0043, 32'd1}, $sformatf(
+        "STALL 0x%08h_%08h after a high-word write on the carry, expected 0x00000043_00000001",
         done[3].data,
         done[2].data
         ));
@@ -375,8 +374,8 @@ task automatic test_counters_write_event();
   accesses.push_back(counter_read_access(COUNT_STALL, 1'b0));
   accesses.push_back(counter_read_access(COUNT_STALL, 1'b1));
   counter_burst(accesses, done);
-  check({done[3].data, done[2].data} == {32'h0000_0043, 32'h0000_0006}, $sformatf(
-        "STALL 0x%08h_%08h after a low-word write on the carry, expected 0x00000043_00000006",
+  check({done[3].data, done[2].data} == {32'h0000_0043, 32'h0000_0007}, $sformatf(
+        "STALL 0x%08h_%08h after a low-word write on the carry, expected 0x00000043_00000007",
         done[3].data,
         done[2].data
         ));
@@ -387,8 +386,8 @@ task automatic test_counters_write_event();
   accesses.push_back(counter_write_access(COUNT_STALL, 1'b0, 32'h0000_0000, 4'b0111));
   accesses.push_back(counter_read_access(COUNT_STALL, 1'b0));
   counter_burst(accesses, done);
-  check(done[1].error && done[2].data == 32'h0000_0103, $sformatf(
-        "STALL 0x%08h after a refused write (pslverr %0d), expected 0x00000103",
+  check(done[1].error && done[2].data == 32'h0000_0104, $sformatf(
+        "STALL 0x%08h after a refused write (pslverr %0d), expected 0x00000104",
         done[2].data,
         done[1].error
         ));
@@ -450,8 +449,8 @@ task automatic test_counters_clear_event();
         "COUNTER11_HI 0x%08h after a clear, latch 0x00000009", done[2].data));
   check(done[3].data == 32'h0, $sformatf(
         "COUNTER7_HI 0x%08h, latch never taken", done[3].data));
-  check({done[5].data, done[4].data} == 64'd5, $sformatf(
-        "STALL 0x%08h_%08h three cycles after a clear on an event, expected 5",
+  check({done[5].data, done[4].data} == 64'd8, $sformatf(
+        "STALL 0x%08h_%08h eight cycles after a clear on an event, expected 8",
         done[5].data,
         done[4].data
         ));
