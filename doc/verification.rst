@@ -613,7 +613,7 @@ A mutant of ``tb_cache`` or ``tb_tracker`` still costs about half of a full buil
 Results
 ~~~~~~~
 
-The table has 28 rows. The flow cache, miss tracker and fragment table rows were run again on the current RTL with ``make mutants``. The parser, rule search and update controller rows keep the result of their last run, and the RTL of those units has not changed since.
+The table has 28 rows, and every row's line is still in its file. The miss tracker and fragment table rows were run on the current RTL with ``make mutants``, and the parser rows on RTL that has not changed since. The flow cache rows were run just before the install buffer and skid compare changes in ``cal_flow_cache`` and ``cal_cache_view``, and the rule search and update controller rows before the changes to ``cal_search_probe``, ``cal_update_ctrl`` and ``cal_update_reloc``, so these thirteen rows (M07 to M11 and M15 to M22) must be run again.
 
 .. list-table::
    :header-rows: 1

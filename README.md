@@ -138,7 +138,7 @@ Each line is a missed target, a failing test, an unbuilt feature or a known weak
 - Coverage and formal are not closed. ``make coverage`` has not finished a full run, because the instrumented testbenches take longer to build than the machine allowed, and per-unit figures exist only for the flow cache tests. ``make formal`` passes its eleven proofs, but the merge pool is proved on slots 0 to 7 only: the proof over all 64 slots timed out after 600 s, and the miss tracker is proved to depth 8 only. The concurrent versions of the formal properties in ``dv/sva`` are not yet bound in the testbenches, apart from the update controller's progress check in ``tb_search``, and ``cal_result_arb_count_sva`` still follows only the cache and tracker sources.
 - Wide logic that does no work has been found but not removed: six 328-bit key compares and four buffered keys around the install buffer in ``cal_flow_cache`` (about 2,600 cells and 1,312 flops, an estimate from the widths).
 - The relocation search in ``cal_update_reloc`` still hashes the low 2 bits of the other row of each of the four residents it reads per cycle. A store slot keeps only the high 9 bits of that row, because two slots of 370 bits fill the nineteen 2048 x 39 macros of a bank to one bit. Keeping the rows in their slots took a synthesis of ``cal_update_ctrl`` alone (``syn/synth.py --top cal_update_ctrl`` with its five files) from 24,384 to 22,403 cells.
-- CI runs the mutants of the parser, rule search, update controller, flow cache, miss tracker and fragment table (``make mutants-check``). The hash and register rows stay out because each verilates ``tb_fce`` anew. Of 28 rows in ``dv/mutants/mutants.tsv``, 22 are killed, one is proved equivalent by eqy (M25), and five (hash and registers) have not been run. The ``tb_fce`` build failure reported for their copies earlier was not reproduced, and their run was stopped for time. The time of the added mutants in CI has not been measured. M23 left the table because the fragment table line it changed is gone. The table was first committed after its runs had started, although it was drawn before them.
+- CI runs the mutants of the parser, rule search, update controller, flow cache, miss tracker and fragment table (``make mutants-check``). The hash and register rows stay out because each verilates ``tb_fce`` anew. Of 28 rows in ``dv/mutants/mutants.tsv``, 22 are killed, one is proved equivalent by eqy (M25), and five (hash and registers) have not been run. The ``tb_fce`` build failure reported for their copies earlier was not reproduced, and their run was stopped for time. Thirteen of the killed rows (M07 to M11 and M15 to M22) were last run before the latest changes to the flow cache, rule search and update controller RTL and must be run again. The time of the added mutants in CI has not been measured. M23 left the table because the fragment table line it changed is gone. The table was first committed after its runs had started, although it was drawn before them.
 - During an insert, a valid way whose key matches the new rule is stale even when a post-update search filled it, so such a flow gets no hits until commit. A per-way epoch bit would avoid this.
 - A flow that keeps merging into a miss entry in every cycle in which its chain would empty keeps that entry from requesting its fill while no update runs. Results stay correct and leave through the chain, but the way stays pending.
 - While an update is in flight MISS counts re-owned ways and FILL leaves out dropped and discarded fills. The specification leaves counts open during an update, and the model bounds MERGE only by HIT.
