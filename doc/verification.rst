@@ -608,12 +608,12 @@ We measured on the shared host with about twenty other jobs running, so the time
      - 248 to 946 s
      - ``make mutants-prove``, ``make mutants``
 
-A mutant of ``tb_cache`` or ``tb_tracker`` still costs about half of a full build, because the flow cache and the miss tracker sit in the largest generated files. The fragment table does not, so its mutants build in one or two minutes. Verilating ``tb_fce`` takes about nine minutes of CPU time before any C++ is compiled, and every hash and register mutant needs its own, so these rows cannot be made cheap by the cache.
+A mutant of ``tb_cache`` or ``tb_tracker`` still costs about half of a full build, while a ``tb_frag`` mutant builds in one or two minutes. The cost depends on how many generated files the mutated module reaches. Verilating ``tb_fce`` takes about nine minutes of CPU time before any C++ is compiled, and every hash and register mutant needs its own, so these rows cannot be made cheap by the cache.
 
 Results
 ~~~~~~~
 
-The table has 28 rows, and every row's line is still in its file. The miss tracker and fragment table rows were run on the current RTL with ``make mutants``, and the parser rows on RTL that has not changed since. The flow cache rows were run just before the install buffer and skid compare changes in ``cal_flow_cache`` and ``cal_cache_view``, and the rule search and update controller rows before the changes to ``cal_search_probe``, ``cal_update_ctrl`` and ``cal_update_reloc``, so these thirteen rows (M07 to M11 and M15 to M22) must be run again.
+The table has 28 rows, and every row's line is still in its file. The miss tracker and fragment table rows were run with ``make mutants`` on RTL of those units that is still current, and the parser rows likewise. The flow cache rows were run just before the install buffer and skid compare changes in ``cal_flow_cache`` and ``cal_cache_view``, and the rule search and update controller rows before the changes to ``cal_search_probe``, ``cal_update_ctrl`` and ``cal_update_reloc``, so these thirteen rows (M07 to M11 and M15 to M22) must be run again.
 
 .. list-table::
    :header-rows: 1
