@@ -592,6 +592,9 @@ We measured on the shared host with about twenty other jobs running, so the time
    * - ``tb_frag``, unmutated copy, empty cache
      - 3,432 s
      - ``make mutants``
+   * - ``tb_frag``, unmutated copy, from the cache
+     - 28 s
+     - ``make mutants-check``
    * - ``tb_cache``, one mutant (M07 to M11), cache filled
      - 357 to 658 s
      - ``make mutants``
@@ -689,7 +692,7 @@ CI share
 
 The hash and register rows stay out of CI, because each of them verilates ``tb_fce`` anew, which takes about nine minutes of CPU time before the compile starts.
 
-The time of the added mutants was not measured end to end. A ``make mutants-check`` run of the flow cache, miss tracker and fragment table was started and then stopped to leave the host to the table runs, and the figures above come from those runs. The ``make mutants`` run of the same three units (11 rows, ``MUTANT_JOBS=3``, empty cache) took 5,003 s on the busy host, 3,432 s of it in the unmutated ``tb_frag`` build. In CI the eleven added rows cost about three more rounds of mutant builds at ``MUTANT_JOBS=4``. Because ``.ci/run`` shares the compiler cache with ``make test``, the unmutated copies in CI should mostly come from the cache, as the 62-second ``tb_tracker`` build did. This has not been measured in a full CI run.
+The time of the added mutants was not measured end to end. A ``make mutants-check`` run of the flow cache, miss tracker and fragment table was started and then stopped to leave the host to the table runs, and the figures above come from those runs. The ``make mutants`` run of the same three units (11 rows, ``MUTANT_JOBS=3``, empty cache) took 5,003 s on the busy host, 3,432 s of it in the unmutated ``tb_frag`` build. A ``make mutants-check`` run of the fragment table alone, with the cache filled, took 263 s and passed its three rows. In CI the eleven added rows cost about three more rounds of mutant builds at ``MUTANT_JOBS=4``. Because ``.ci/run`` shares the compiler cache with ``make test``, the unmutated copies in CI should mostly come from the cache, as the 62-second ``tb_tracker`` build did. This has not been measured in a full CI run.
 
 Coverage
 --------
