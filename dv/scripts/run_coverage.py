@@ -2,9 +2,13 @@
 
 import argparse
 import concurrent.futures
+import json
+import os
 import re
+import signal
 import subprocess
 import sys
+import threading
 import time
 from collections import defaultdict
 from pathlib import Path
@@ -15,11 +19,16 @@ import run_tests  # noqa: E402
 ROOT = run_tests.ROOT
 WORK = ROOT / "build" / "coverage"
 TARGET = 90.0
-# The instrumented top level takes far too long to compile at the default -Os, so coverage
-# builds use -O1 and the slow paths -O0.
 SIM_FLAGS = ["--binary", "--timing", "--assert", "-Wno-fatal", "--x-assign", "unique",
-             "--x-initial", "unique", "--coverage-line", "--coverage-user",
-             "-MAKEFLAGS", "OPT_FAST=-O1 OPT_SLOW=-O0 OPT_GLOBAL=-O1"]
+             "--x-initial", "unique", "--coverage-line", "--coverage-user"]
+
+# The instrumented RTL is compiled at -O1, which gcc finishes far sooner than -Os. The
+# testbench rules of dv/sim_opt.mk are kept, because a command-line OPT_FAST would override
+# them and put the top-level stimulus file back at full optimization.
+OPT_MAKEFILE = """include {sim_opt}
+OPT_FAST = -O1
+OPT_GLOBAL = -O1
+"""
 
 # Functional cover points are added to the benches that hold the engine.
 COVER_SOURCES = {"tb_fce": ["dv/sva/cal_fce_cover.sv"]}
@@ -58,11 +67,16 @@ def build(tb, jobs, toggle, log_dir):
     flags = SIM_FLAGS + (["--coverage-toggle"] if toggle else [])
     mdir = WORK / "sim" / tb
     mdir.mkdir(parents=True, exist_ok=True)
-    command = (["verilator"] + flags + ["-j", str(jobs), "-f", f"dv/{tb}.f"] + extra
+    (mdir / "sim").unlink(missing_ok=True)
+    options = WORK / "opt.mk"
+    command = (["verilator"] + flags + ["-j", str(jobs), "-MAKEFLAGS", f"-f {options}",
+                                        "-f", f"dv/{tb}.f"] + extra
                + ["--Mdir", str(mdir), "-o", "sim"])
     log = log_dir / ("build-" + tb.replace("/", "-") + ".log")
+    start = time.monotonic()
     with log.open("w") as handle:
         status = subprocess.run(command, cwd=ROOT, stdout=handle, stderr=subprocess.STDOUT)
+    print(f"BUILD {tb} {time.monotonic() - start:.0f} s", flush=True)
     if status.returncode != 0:
         return f"build failed, see {log.relative_to(ROOT)}"
     return None
@@ -70,24 +84,32 @@ def build(tb, jobs, toggle, log_dir):
 
 def run(test, timeout, log_dir):
     name, tb, plusargs = test[0], test[1], test[2:]
+    data = WORK / "data" / f"{name}.dat"
+    data.unlink(missing_ok=True)
     arguments = [str(WORK / "sim" / tb / "sim"), "+verilator+rand+reset+2",
-                 f"+verilator+coverage+file+{WORK / 'data' / (name + '.dat')}"]
+                 f"+verilator+coverage+file+{data}"]
     if not any(arg.startswith("+verilator+seed+") for arg in plusargs):
         arguments.append("+verilator+seed+1")
     arguments += plusargs
     log = log_dir / f"{name}.log"
     start = time.monotonic()
     with log.open("w") as handle:
+        handle.write(" ".join(arguments) + "\n")
+        handle.flush()
+        process = subprocess.Popen(arguments, cwd=ROOT, stdout=handle, stderr=subprocess.STDOUT,
+                                   start_new_session=True)
         try:
-            code = subprocess.run(arguments, cwd=ROOT, stdout=handle, stderr=subprocess.STDOUT,
-                                  timeout=timeout).returncode
+            code = process.wait(timeout=timeout)
         except subprocess.TimeoutExpired:
-            return False, f"timeout after {timeout} s"
+            os.killpg(process.pid, signal.SIGKILL)
+            process.wait()
+            return False, f"timeout after {timeout:.0f} s, log {log.relative_to(ROOT)}"
+    elapsed = time.monotonic() - start
     text = log.read_text(errors="replace")
     match = run_tests.RESULT_PASS.search(text)
     if code != 0 or run_tests.ERROR_LINE.search(text) or not match or int(match.group(1)) == 0:
         return False, f"failed, log {log.relative_to(ROOT)}"
-    return True, f"{time.monotonic() - start:.1f} s"
+    return True, f"{elapsed:.1f} s"
 
 
 # DATA FILE
@@ -129,7 +151,8 @@ def report(points, unreachable, out):
     for fields, count in points.values():
         kind = fields.get("t")
         path = fields.get("f", "")
-        if kind in ("user", "covergroup"):
+        page = fields.get("page", "")
+        if kind in ("user", "covergroup") or page.startswith(("v_user", "v_covergroup")):
             name = fields.get("h", "")
             bins[name] = bins.get(name, 0) + count
             continue
@@ -159,12 +182,20 @@ def report(points, unreachable, out):
         print(f"{status} coverage-{unit} lines {line_pct:.1f}% ({line_hit}/{len(lines[unit])})"
               f" branches {branch_pct:.1f}% ({branch_hit}/{len(branches[unit])})", file=out)
 
+    # Every unhit block and branch goes to its own file, the largest blocks to the report.
     print("\nLargest uncovered blocks per unit", file=out)
-    for unit, _ in UNITS:
-        missed = [(len(span_lines(span)), path, span) for (path, span), count
-                  in blocks[unit].items() if count == 0]
-        for size, path, span in sorted(missed, key=lambda item: (-item[0], item[1]))[:5]:
-            print(f"UNCOVERED {unit} {path}:{span} ({size} lines)", file=out)
+    with (WORK / "uncovered.txt").open("w") as listing:
+        for unit, _ in UNITS:
+            missed = sorted(((len(span_lines(span)), path, span) for (path, span), count
+                             in blocks[unit].items() if count == 0),
+                            key=lambda item: (-item[0], item[1]))
+            for rank, (size, path, span) in enumerate(missed):
+                print(f"BLOCK {unit} {path}:{span} ({size} lines)", file=listing)
+                if rank < 5:
+                    print(f"UNCOVERED {unit} {path}:{span} ({size} lines)", file=out)
+            for (path, line, _, kind), count in sorted(branches[unit].items()):
+                if count == 0:
+                    print(f"BRANCH {unit} {path}:{line} {kind}", file=listing)
 
     print("\nCover points", file=out)
     for name in sorted(bins):
@@ -182,10 +213,28 @@ def report(points, unreachable, out):
     return failed
 
 
+class Cores:
+    """Counts the cores in use, so that builds and tests together stay within --jobs."""
+
+    def __init__(self, total):
+        self.free = total
+        self.condition = threading.Condition()
+
+    def take(self, count):
+        with self.condition:
+            self.condition.wait_for(lambda: self.free >= count)
+            self.free -= count
+
+    def give(self, count):
+        with self.condition:
+            self.free += count
+            self.condition.notify_all()
+
+
 def main():
     parser = argparse.ArgumentParser(description="Run dv/tests.list with coverage and report it.")
     parser.add_argument("--jobs", type=int, default=3)
-    parser.add_argument("--timeout", type=float, default=900.0)
+    parser.add_argument("--timeout", type=float, default=1800.0)
     parser.add_argument("--filter", default="")
     parser.add_argument("--toggle", action="store_true", help="add toggle coverage")
     parser.add_argument("--report-only", action="store_true", help="merge and report only")
@@ -194,6 +243,7 @@ def main():
     log_dir = WORK / "log"
     data_dir = WORK / "data"
     merged = WORK / "merged.dat"
+    durations_path = WORK / "durations.json"
     start = time.monotonic()
     ok = True
     if not options.report_only:
@@ -201,25 +251,59 @@ def main():
         data_dir.mkdir(parents=True, exist_ok=True)
         for stale in data_dir.glob("*.dat"):
             stale.unlink()
+        merged.unlink(missing_ok=True)
+        (WORK / "opt.mk").write_text(OPT_MAKEFILE.format(sim_opt=ROOT / "dv" / "sim_opt.mk"))
         tests = run_tests.read_table(ROOT / "dv" / "tests.list", 2)
         if options.filter:
             tests = [test for test in tests if re.search(options.filter, test[0])]
         known = {row[0] for row in run_tests.read_table(ROOT / "dv" / "known_failures.txt", 1)}
+        durations = json.loads(durations_path.read_text()) if durations_path.exists() else {}
 
-        # Benches are built one at a time, each with every job.
-        benches = sorted({test[1] for test in tests})
-        errors = {tb: build(tb, options.jobs, options.toggle, log_dir) for tb in benches}
-        build_time = time.monotonic() - start
-        print(f"MEASURE coverage_build_seconds {build_time:.0f}")
+        # The top level builds on most of the cores while the unit benches build and run on
+        # the rest, and each bench's tests start as soon as it is built, longest first.
+        benches = sorted({test[1] for test in tests}, key=lambda tb: (tb != "tb_fce", tb))
+        cores = Cores(options.jobs)
+        outcomes = {}
+        lock = threading.Lock()
 
-        def execute(test):
-            if errors[test[1]]:
-                return False, errors[test[1]]
-            return run(test, options.timeout, log_dir)
+        def build_and_run(tb, pool):
+            weight = max(1, options.jobs - 1) if tb == "tb_fce" else 1
+            cores.take(weight)
+            try:
+                error = build(tb, options.jobs if tb == "tb_fce" else 1, options.toggle, log_dir)
+            finally:
+                cores.give(weight)
+            mine = sorted((test for test in tests if test[1] == tb),
+                          key=lambda test: -durations.get(test[0], 0.0))
+            futures = [pool.submit(run_one, test, error) for test in mine]
+            for future in futures:
+                future.result()
 
-        with concurrent.futures.ThreadPoolExecutor(max_workers=options.jobs) as pool:
-            outcomes = list(pool.map(execute, tests))
-        for test, (passed, detail) in zip(tests, outcomes):
+        def run_one(test, error):
+            if error:
+                result = (False, error)
+            else:
+                cores.take(1)
+                try:
+                    result = run(test, options.timeout, log_dir)
+                finally:
+                    cores.give(1)
+            with lock:
+                outcomes[test[0]] = result
+            print(f"{'DONE' if result[0] else 'FAILED'} {test[0]} {result[1]}", flush=True)
+
+        with concurrent.futures.ThreadPoolExecutor(max_workers=len(benches)) as builders, \
+                concurrent.futures.ThreadPoolExecutor(max_workers=options.jobs) as runners:
+            for future in [builders.submit(build_and_run, tb, runners) for tb in benches]:
+                future.result()
+
+        inputs = []
+        for test in tests:
+            passed, detail = outcomes[test[0]]
+            data = data_dir / f"{test[0]}.dat"
+            match = re.match(r"([0-9.]+) s$", detail)
+            if match:
+                durations[test[0]] = float(match.group(1))
             if passed:
                 print(f"PASS {test[0]} {detail}")
             elif test[0] in known:
@@ -227,9 +311,13 @@ def main():
             else:
                 ok = False
                 print(f"FAIL {test[0]} {detail}")
-        print(f"MEASURE coverage_run_seconds {time.monotonic() - start - build_time:.0f}")
+            # A known failure still drives the design, so its data is kept. An unexpected
+            # failure is left out.
+            if (passed or test[0] in known) and data.exists():
+                inputs.append(str(data))
+        durations_path.write_text(json.dumps(durations, indent=1))
+        print(f"MEASURE coverage_run_seconds {time.monotonic() - start:.0f}")
 
-        inputs = sorted(str(path) for path in data_dir.glob("*.dat"))
         if not inputs:
             print("FAIL coverage, no coverage data written")
             return 1
