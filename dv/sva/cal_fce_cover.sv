@@ -2,6 +2,7 @@
 module cal_fce_cover
   import cal_pkg::*;
   import cal_cache_pkg::*;
+  import cal_frag_pkg::*;
 (
     input logic                                    clk,
     input logic                                    rst_n,
@@ -36,7 +37,21 @@ module cal_fce_cover
     input logic                                    fill_drop,
     input cal_way_state_e [     CACHE_WAYS-1:0]    head_ways,
     input logic                                    install_force_next,
-    input logic                                    fill_force_next
+    input logic                                    fill_force_next,
+    input logic                                    update_cache_pending_insert,
+    input logic          [  FRAG_AGE_WIDTH-1:0]    frag_wb_wait,
+    input logic          [  FRAG_AGE_WIDTH-1:0]    frag_release_wait,
+    input logic          [  FRAG_AGE_WIDTH-1:0]    frag_sweep_wait,
+    input logic                                    tracker_append_valid,
+    input logic                                    cache_tracker_tag_valid_d,
+    input cal_frag_tag_t                           cache_tracker_tag_d,
+    input logic                                    tracker_arb_valid,
+    input logic                                    arb_tracker_ready,
+    input logic                                    tracker_arb_tag_valid,
+    input cal_frag_tag_t                           tracker_arb_tag,
+    input logic          [ FRAG_PARK_SLOTS-1:0]    park_slot_live,
+    input logic          [ FRAG_PARK_SLOTS-1:0]    park_timeout_hit,
+    input logic          [ FRAG_PARK_SLOTS-1:0][FRAG_INDEX_WIDTH-1:0] park_entry
 );
 
   logic accept;
@@ -49,6 +64,10 @@ module cal_fce_cover
   logic hdr_valid_late_q;
   logic res_blocked_late_q;
   logic update_busy_late_q;
+  logic [FRAG_ENTRIES-1:0][POOL_ID_WIDTH:0] tags_in_tracker_q;  // first fragments held per series entry
+  logic tag_enter;
+  logic tag_leave;
+  logic parked_timeout_in_tracker;
 
   assign accept   = hdr_valid && hdr_ready;
   assign transfer = res_valid && res_ready;
@@ -71,6 +90,38 @@ module cal_fce_cover
       end
       if (regs_update_cmd_valid && (regs_update_cmd.cmd == CMD_DELETE)) begin
         delete_index_q <= regs_update_cmd.index;
+      end
+    end
+  end
+
+  // First fragments in the miss tracker
+  // A tag is counted from its append to the pool until its release takes the result port.
+  assign tag_enter = tracker_append_valid && cache_tracker_tag_valid_d;
+  assign tag_leave = tracker_arb_valid && arb_tracker_ready && tracker_arb_tag_valid;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      tags_in_tracker_q <= '0;
+    end else begin
+      for (int unsigned entry = 0; entry < FRAG_ENTRIES; entry++) begin
+        if ((tag_enter && (cache_tracker_tag_d.index == FRAG_INDEX_WIDTH'(entry)))
+            != (tag_leave && (tracker_arb_tag.index == FRAG_INDEX_WIDTH'(entry)))) begin
+          if (tag_enter && (cache_tracker_tag_d.index == FRAG_INDEX_WIDTH'(entry))) begin
+            tags_in_tracker_q[entry] <= tags_in_tracker_q[entry] + 1'b1;
+          end else begin
+            tags_in_tracker_q[entry] <= tags_in_tracker_q[entry] - 1'b1;
+          end
+        end
+      end
+    end
+  end
+
+  always_comb begin
+    parked_timeout_in_tracker = 1'b0;
+    for (int unsigned slot = 0; slot < FRAG_PARK_SLOTS; slot++) begin
+      if (park_slot_live[slot] && park_timeout_hit[slot]
+          && (tags_in_tracker_q[park_entry[slot]] != '0)) begin
+        parked_timeout_in_tracker = 1'b1;
       end
     end
   end
@@ -141,8 +192,10 @@ module cal_fce_cover
   cover property (@(posedge clk) disable iff (!rst_n) events.merge);
   set_all_ways_pending :
   cover property (@(posedge clk) disable iff (!rst_n) head_ways == {CACHE_WAYS{WAY_PENDING}});
-  stale_fill_dropped :
-  cover property (@(posedge clk) disable iff (!rst_n) fill_drop);
+  stale_fill_dropped_insert :
+  cover property (@(posedge clk) disable iff (!rst_n) fill_drop && update_cache_pending_insert);
+  stale_fill_dropped_delete :
+  cover property (@(posedge clk) disable iff (!rst_n) fill_drop && !update_cache_pending_insert);
   tracker_full :
   cover property (@(posedge clk) disable iff (!rst_n) !tracker_cache_entry_avail);
   merge_pool_full :
@@ -151,6 +204,17 @@ module cal_fce_cover
   cover property (@(posedge clk) disable iff (!rst_n) install_force_next);
   forced_fill_slot :
   cover property (@(posedge clk) disable iff (!rst_n) fill_force_next);
+
+  // FRAGMENT TABLE
+  forced_fragment_slot :
+  cover property (@(posedge clk) disable iff (!rst_n)
+      (frag_wb_wait >= FRAG_AGE_WIDTH'(FRAG_FORCE_AGE))
+      || (frag_release_wait >= FRAG_AGE_WIDTH'(FRAG_FORCE_AGE))
+      || (frag_sweep_wait >= FRAG_AGE_WIDTH'(FRAG_FORCE_AGE)));
+  parked_series_timeout_in_tracker :
+  cover property (@(posedge clk) disable iff (!rst_n) parked_timeout_in_tracker);
+  fragment_timeout_at_port :
+  cover property (@(posedge clk) disable iff (!rst_n) events.frag_timeout);
 
   // RULE UPDATES
   command_busy_init :
@@ -216,5 +280,19 @@ bind cal_fce cal_fce_cover u_cal_fce_cover (
     .fill_drop                (u_flow_cache.fill_drop),
     .head_ways                (u_flow_cache.state_ways_next),
     .install_force_next       (u_flow_cache.u_maint.install_force_next),
-    .fill_force_next          (u_flow_cache.u_maint.fill_force_next)
+    .fill_force_next          (u_flow_cache.u_maint.fill_force_next),
+    .update_cache_pending_insert(update_cache_pending_insert),
+    .frag_wb_wait             (u_frag_table.wb_wait_q),
+    .frag_release_wait        (u_frag_table.release_wait_q),
+    .frag_sweep_wait          (u_frag_table.sweep_wait_q),
+    .tracker_append_valid     (u_miss_tracker.append_valid),
+    .cache_tracker_tag_valid_d(cache_tracker_tag_valid_d),
+    .cache_tracker_tag_d      (cache_tracker_tag_d),
+    .tracker_arb_valid        (tracker_arb_valid),
+    .arb_tracker_ready        (arb_tracker_ready),
+    .tracker_arb_tag_valid    (tracker_arb_tag_valid),
+    .tracker_arb_tag          (tracker_arb_tag),
+    .park_slot_live           (u_frag_table.u_park.slot_live),
+    .park_timeout_hit         (u_frag_table.u_park.timeout_hit),
+    .park_entry               (u_frag_table.u_park.entry_q)
 );
