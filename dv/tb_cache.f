@@ -7,8 +7,10 @@ dv/sva/cal_regfile_checker.sv
 dv/sva/cal_ram_bind.sv
 dv/sva/cal_cache_ways_sva.sv
 dv/sva/cal_cache_state_sva.sv
+dv/sva/cal_cache_state_ref_sva.sv
 dv/sva/cal_cache_scrub_sva.sv
 dv/sva/cal_cache_maint_sva.sv
 dv/sva/cal_flow_cache_sva.sv
 dv/sva/cal_result_arb_sva.sv
+dv/sva/cal_result_arb_count_sva.sv
 dv/unit/cache/tb_cache.sv

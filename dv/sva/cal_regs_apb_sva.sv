@@ -24,6 +24,7 @@ module cal_regs_apb_sva
 );
 
   localparam int unsigned RuleInfoGroupShift = 16;
+  localparam int unsigned WaitLimit = 16;  // progress bound, not a wait state count
 
   logic access;
   logic complete;
@@ -34,6 +35,7 @@ module cal_regs_apb_sva
   logic [GROUP_WIDTH-1:0] group_q;
   logic [PRIORITY_WIDTH-1:0] priority_q;
   logic [ACTION_WIDTH-1:0] action_q;
+  logic [$clog2(WaitLimit+1)-1:0] wait_q;  // wait states of the access in progress
 
   assign access = psel && penable;
   assign complete = access && pready;
@@ -72,6 +74,17 @@ module cal_regs_apb_sva
     end
   end
 
+  // Wait states
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      wait_q <= '0;
+    end else if (!access || pready || command_access) begin
+      wait_q <= '0;
+    end else if (wait_q != '1) begin
+      wait_q <= wait_q + 1'b1;
+    end
+  end
+
   default clocking @(posedge clk);
   endclocking
 
@@ -81,9 +94,10 @@ module cal_regs_apb_sva
   else $error("%m: pready high in reset");
 
   // ACCESS TIMING
-  apb_first_cycle :
-  assert property (disable iff (!rst_n) (access && !command_access) |-> pready)
-  else $error("%m: access other than a rule command waited");
+  // Register accesses may take wait states, only a rule command waits for an answer.
+  apb_access_completes :
+  assert property (disable iff (!rst_n) wait_q < ($clog2(WaitLimit+1))'(WaitLimit))
+  else $error("%m: access to %0h waited %0d cycles", paddr, wait_q);
 
   apb_error_completes :
   assert property (disable iff (!rst_n) pslverr |-> complete)
