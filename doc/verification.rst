@@ -389,14 +389,22 @@ The tests meant to reach each point:
      - the event counters' eviction and merge pulses
    * - ``set_all_ways_pending``
      - a header reaches D with all four ways of its set pending (corner case 2 of the requirements)
-   * - ``stale_fill_dropped``
-     - a fill found stale by the update check is dropped instead of installed (corner case 1)
+   * - ``stale_fill_dropped_insert``
+     - a fill of an entry allocated before an insert's update point, whose key matches the new rule, is dropped instead of installed (corner case 1)
+   * - ``stale_fill_dropped_delete``
+     - a pre-update fill that returns the index being deleted is dropped
    * - ``deleted_index_reused_in_scrub``
      - an insert of the index of a delete in flight is offered while the scrub runs (corner case 3)
    * - ``tracker_full``, ``merge_pool_full``
      - no free miss tracker entry, and no free merge pool slot
    * - ``forced_install_slot``, ``forced_fill_slot``
      - an install or a fill waited long enough to force a slot in the pipeline
+   * - ``forced_fragment_slot``
+     - a fragment table write-back, parked release or sweep waited ``FRAG_FORCE_AGE`` (6) cycles for the result RAM, which raises the hold request
+   * - ``parked_series_timeout_in_tracker``
+     - a series with live parked fragments times out while a first fragment tagged with the same series entry is in the miss tracker, counted from its append to the pool until its release takes the result port (corner case 4)
+   * - ``fragment_timeout_at_port``
+     - a parked fragment leaves with ``FRAG_TIMEOUT``
    * - ``command_busy_init``, ``command_busy_update``, ``command_table_full``
      - a rule command answered BUSY during the init sweep or an update, and TABLE_FULL
    * - ``result_held_across_update``
@@ -406,14 +414,18 @@ The tests meant to reach each point:
    * - ``reset_in_traffic``, ``reset_with_result_held``, ``reset_in_update``
      - reset asserted with a header offered, with a result held, and during an update
 
-Three groups cannot be hit until the fragment table is connected in ``cal_fce``: exception codes 6 to 10 at the port, a forced fragment slot, and a parked series that times out while its first fragment is still in the miss tracker (corner case 4). They are listed in ``dv/cover_unreachable.txt`` and reported as UNREACHABLE.
+The series point matches the tag by entry index and not by generation, so a tag left from an older series of the same entry would also count. ``dv/cover_unreachable.txt`` lists the points that cannot be hit, each with its reason, and the report prints them as UNREACHABLE.
 
 Formal proofs
 -------------
 
 ``make formal`` runs SymbiYosys on the small control units. Each proof reads the RTL unchanged with ``read_slang`` and binds a harness from ``dv/formal/`` into the unit. The harness restricts the inputs to what the neighbouring units do, keeps a small reference where a property needs one, and states every property as an immediate assertion. A watched requester, entry, handle or drain cycle is an undriven net in the harness, which the proof script turns into an arbitrary constant. Reset is asserted in the first cycle only, except in the APB proof, where it may assert in any cycle.
 
-The same properties are written as concurrent assertions in bound checkers, so every test of ``dv/tests.list`` also runs them (the checker for all requesters, entries and sets, where the proof watches one).
+The same properties are written as concurrent assertions in bound checkers, so every test of ``dv/tests.list`` also runs them (the checker for all requesters, entries and sets, where the proof watches one). Each checker is listed in the file list of ``tb_fce`` and of the unit testbench that holds its unit:
+
+* ``cal_tracker_arbiter_sva``, ``cal_tracker_pool_sva`` and ``cal_miss_tracker_order_sva`` in ``tb_tracker``;
+* ``cal_cache_state_ref_sva`` and ``cal_result_arb_count_sva`` in ``tb_cache`` and ``tb_tracker``;
+* ``cal_update_ctrl_progress_sva`` and ``cal_regs_apb_sva`` in ``tb_fce`` only, because neither unit has a testbench of its own.
 
 .. list-table::
    :header-rows: 1
@@ -448,7 +460,7 @@ The same properties are written as concurrent assertions in bound checkers, so e
      - full size (4-entry FIFO), k-induction depth 3
      - ``cal_result_arb_count_sva``
    * - ``regs``
-     - ``pready`` low in reset, every access other than ``RULE_CMD`` completes in its first access cycle (also right after reset), ``pslverr`` only when completing, a command passed on once, completed only with its answer and with ``pslverr`` when it failed, carrying the staged fields
+     - ``pready`` low in reset, every access other than ``RULE_CMD`` completes in its first access cycle (also right after reset), ``pslverr`` only when completing, a command passed on once, completed only with its answer and with ``pslverr`` when it failed, carrying the staged fields (the checker allows wait states, see below)
      - full size, k-induction depth 6
      - ``cal_regs_apb_sva``
 
@@ -458,7 +470,8 @@ Notes on the proofs:
 * The watched set of ``cache_state`` is a parameter, because a symbolic set index keeps all 512 sets in the cone and the induction did not finish. The pending way count is global and has no proof.
 * The ``update_ctrl`` proof runs twice. In task ``cut`` the relocation search (``cal_update_reloc``) is cut and its outputs are free, except that it is assumed to finish its reads within eight cycles and to plan at most two moves. Task ``full`` keeps the relocation search.
 * The ``result_arb`` harness models the pipeline entry from the ports, with the action RAM word in place of the action when ``cache_arb_use_act_ram_s10`` is set and the fragment table result in place of the cache result. It assumes that the flow cache and the fragment table never both have an S10 result, that both stop in the cycle after ``arb_cache_full``, that a released miss or parked fragment holds until taken, and that two sources never offer the same handle in one cycle.
-* The bound checker ``cal_result_arb_count_sva`` counts only the flow cache and tracker sources and has no write-back check. The fragment sources and the write-back are covered by the proof alone.
+* The bound checker ``cal_result_arb_count_sva`` counts all four sources: the flow cache and fragment table results in the S10 slot, released misses and released parked fragments. What the harness assumes of its neighbours is asserted by the checker (one S10 source, nothing in the cycle after ``arb_cache_full``, never a released miss and a parked fragment taken together). It has no write-back check, which the proof alone covers.
+* ``cal_regs_apb_sva`` lets every access other than a rule command take wait states, so that it holds with a registered read path too. It asserts instead that no such access waits 16 cycles, which is a progress bound and not a wait state count.
 * ``regs`` is proved against its ports as they are on the main branch.
 * The round-robin picks inside ``cal_search_probe`` are functions of that module and have no proof.
 
@@ -538,9 +551,15 @@ We checked that the proofs can fail. With the arbiter reduced to a fixed lowest-
 Coverage
 --------
 
-``make coverage`` builds every testbench of ``dv/tests.list`` with ``--coverage-line --coverage-user`` in ``build/coverage/``, runs the tests with the same pass rule as ``make test``, merges the data files with ``verilator_coverage --write`` and reports from ``build/coverage/merged.dat``. ``COVERAGE_FLAGS=--toggle`` adds toggle coverage and ``TESTS`` selects tests as for ``make test``. Builds run one at a time with ``COVERAGE_JOBS`` (3) compile jobs, and the generated C++ is compiled at ``-O1`` because the instrumented top level takes far too long at ``-Os``.
+``make coverage`` builds every testbench of ``dv/tests.list`` once with ``--coverage-line --coverage-user`` in ``build/coverage/``, runs its tests with the same pass rule as ``make test``, merges the data files with ``verilator_coverage --write`` and reports from ``build/coverage/merged.dat``. ``COVERAGE_FLAGS=--toggle`` adds toggle coverage and ``TESTS`` selects tests as for ``make test``. The run stays within ``COVERAGE_JOBS`` (3) cores:
 
-A unit is a group of RTL files (``cal_parser*``, ``cal_hash*``, ``cal_flow_cache`` and ``cal_cache_*``, ``cal_miss_tracker`` and ``cal_tracker_*``, ``cal_rule_search`` and ``cal_search_*``, ``cal_update_*``, ``cal_frag_*``, ``cal_regs``, ``cal_result_arb``, ``cal_fce``, the RAM and reset wrappers, and ``cal_pkg``). The instances of one module are merged. A line counts as covered when a line point that spans it was hit, and a branch is every ``if``, ``else`` and ``case`` arm point. A unit passes at 90% of both, and the report lists the largest uncovered blocks of each unit for review. No exclusions are defined.
+* ``tb_fce`` is built first, on all but one core, while the unit testbenches build and run one at a time on the remaining core;
+* each testbench's tests start as soon as it is built, longest first once a run has recorded their times;
+* the instrumented RTL is compiled at ``-O1``, and the rules of ``dv/sim_opt.mk`` still apply, so the stimulus file of ``tb_fce`` is compiled at ``-O0``.
+
+The data of a test that passes or is listed in ``dv/known_failures.txt`` is merged. A test that fails otherwise fails the run and its data is left out.
+
+A unit is a group of RTL files (``cal_parser*``, ``cal_hash*``, ``cal_flow_cache`` and ``cal_cache_*``, ``cal_miss_tracker`` and ``cal_tracker_*``, ``cal_rule_search`` and ``cal_search_*``, ``cal_update_*``, ``cal_frag_*``, ``cal_regs``, ``cal_result_arb``, ``cal_fce``, the RAM and reset wrappers, and ``cal_pkg``). The instances of one module are merged. A line counts as covered when a line point that spans it was hit, and a branch is every ``if``, ``else``, ``case`` and conditional operator arm. A unit passes at 90% of both. The report lists the five largest uncovered blocks of each unit, and ``build/coverage/uncovered.txt`` every uncovered block and branch. No exclusions are defined. Each cover point is printed on its own line with its count from the merged file, as HIT, MISS or UNREACHABLE.
 
 Coverage results
 ~~~~~~~~~~~~~~~~

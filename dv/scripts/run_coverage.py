@@ -22,13 +22,15 @@ TARGET = 90.0
 SIM_FLAGS = ["--binary", "--timing", "--assert", "-Wno-fatal", "--x-assign", "unique",
              "--x-initial", "unique", "--coverage-line", "--coverage-user"]
 
-# The instrumented RTL is compiled at -O1, which gcc finishes far sooner than -Os. The
-# testbench rules of dv/sim_opt.mk are kept, because a command-line OPT_FAST would override
-# them and put the top-level stimulus file back at full optimization.
+# The instrumented top level is compiled at -O1, which gcc finishes far sooner than -Os, and
+# the unit benches at -O0, because their tests are short. The testbench rules of
+# dv/sim_opt.mk are kept, because a command-line OPT_FAST would override them and put the
+# top-level stimulus file back at full optimization.
 OPT_MAKEFILE = """include {sim_opt}
-OPT_FAST = -O1
+OPT_FAST = {level}
 OPT_GLOBAL = -O1
 """
+TOP_BENCH = "tb_fce"
 
 # Functional cover points are added to the benches that hold the engine.
 COVER_SOURCES = {"tb_fce": ["dv/sva/cal_fce_cover.sv"]}
@@ -68,7 +70,7 @@ def build(tb, jobs, toggle, log_dir):
     mdir = WORK / "sim" / tb
     mdir.mkdir(parents=True, exist_ok=True)
     (mdir / "sim").unlink(missing_ok=True)
-    options = WORK / "opt.mk"
+    options = WORK / ("opt.mk" if tb == TOP_BENCH else "opt_unit.mk")
     command = (["verilator"] + flags + ["-j", str(jobs), "-MAKEFLAGS", f"-f {options}",
                                         "-f", f"dv/{tb}.f"] + extra
                + ["--Mdir", str(mdir), "-o", "sim"])
@@ -213,21 +215,38 @@ def report(points, unreachable, out):
     return failed
 
 
-class Cores:
-    """Counts the cores in use, so that builds and tests together stay within --jobs."""
+class Lanes:
+    """Shares the cores between the top-level lane and the unit lane. A lane that is done
+    hands its cores to the other."""
 
-    def __init__(self, total):
-        self.free = total
+    def __init__(self, top, unit):
+        self.free = {"top": top, "unit": unit}
+        self.done = set()
         self.condition = threading.Condition()
 
-    def take(self, count):
+    def take(self, lane):
         with self.condition:
-            self.condition.wait_for(lambda: self.free >= count)
-            self.free -= count
+            self.condition.wait_for(lambda: self.free[lane] > 0)
+            self.free[lane] -= 1
 
-    def give(self, count):
+    def give(self, lane):
         with self.condition:
-            self.free += count
+            self.free[lane] += 1
+            self.condition.notify_all()
+
+    def finish(self, lane):
+        other = "unit" if lane == "top" else "top"
+        with self.condition:
+            self.done.add(lane)
+            self.free[other] += self.free[lane]
+            self.free[lane] = 0
+            self.condition.notify_all()
+
+    def release(self, lane):
+        """Gives a core back to whichever lane is still running."""
+        with self.condition:
+            target = lane if lane not in self.done else ("unit" if lane == "top" else "top")
+            self.free[target] += 1
             self.condition.notify_all()
 
 
@@ -244,6 +263,7 @@ def main():
     data_dir = WORK / "data"
     merged = WORK / "merged.dat"
     durations_path = WORK / "durations.json"
+    outcome_path = WORK / "outcomes.txt"
     start = time.monotonic()
     ok = True
     if not options.report_only:
@@ -252,55 +272,77 @@ def main():
         for stale in data_dir.glob("*.dat"):
             stale.unlink()
         merged.unlink(missing_ok=True)
-        (WORK / "opt.mk").write_text(OPT_MAKEFILE.format(sim_opt=ROOT / "dv" / "sim_opt.mk"))
+        outcome_path.unlink(missing_ok=True)
+        for name, level in (("opt.mk", "-O1"), ("opt_unit.mk", "-O0")):
+            (WORK / name).write_text(OPT_MAKEFILE.format(sim_opt=ROOT / "dv" / "sim_opt.mk",
+                                                         level=level))
         tests = run_tests.read_table(ROOT / "dv" / "tests.list", 2)
         if options.filter:
             tests = [test for test in tests if re.search(options.filter, test[0])]
         known = {row[0] for row in run_tests.read_table(ROOT / "dv" / "known_failures.txt", 1)}
         durations = json.loads(durations_path.read_text()) if durations_path.exists() else {}
 
-        # The top level builds on most of the cores while the unit benches build and run on
-        # the rest, and each bench's tests start as soon as it is built, longest first.
-        benches = sorted({test[1] for test in tests}, key=lambda tb: (tb != "tb_fce", tb))
-        cores = Cores(options.jobs)
+        # The top level builds and runs on all cores but one, while the unit benches build and
+        # run one at a time on the last core. Tests start longest first once a run has
+        # recorded their times, and a lane that is done hands its cores to the other.
+        benches = sorted({test[1] for test in tests})
+        top_cores = max(1, options.jobs - 1) if TOP_BENCH in benches else 0
+        lanes = Lanes(top_cores, options.jobs - top_cores)
         outcomes = {}
         lock = threading.Lock()
 
-        def build_and_run(tb, pool):
-            weight = max(1, options.jobs - 1) if tb == "tb_fce" else 1
-            cores.take(weight)
-            try:
-                error = build(tb, options.jobs if tb == "tb_fce" else 1, options.toggle, log_dir)
-            finally:
-                cores.give(weight)
-            mine = sorted((test for test in tests if test[1] == tb),
+        def lane_of(tb):
+            return "top" if tb == TOP_BENCH else "unit"
+
+        def ordered(tb):
+            return sorted((test for test in tests if test[1] == tb),
                           key=lambda test: -durations.get(test[0], 0.0))
-            futures = [pool.submit(run_one, test, error) for test in mine]
-            for future in futures:
-                future.result()
 
         def run_one(test, error):
+            lane = lane_of(test[1])
             if error:
                 result = (False, error)
             else:
-                cores.take(1)
+                lanes.take(lane)
                 try:
                     result = run(test, options.timeout, log_dir)
                 finally:
-                    cores.give(1)
+                    lanes.release(lane)
+            status = "PASS" if result[0] else ("KNOWN" if test[0] in known else "FAIL")
             with lock:
                 outcomes[test[0]] = result
+                with outcome_path.open("a") as handle:
+                    handle.write(f"{test[0]} {status}\n")
             print(f"{'DONE' if result[0] else 'FAILED'} {test[0]} {result[1]}", flush=True)
 
-        with concurrent.futures.ThreadPoolExecutor(max_workers=len(benches)) as builders, \
-                concurrent.futures.ThreadPoolExecutor(max_workers=options.jobs) as runners:
-            for future in [builders.submit(build_and_run, tb, runners) for tb in benches]:
+        def top_lane(pool):
+            if not top_cores:
+                return
+            error = build(TOP_BENCH, options.jobs, options.toggle, log_dir)
+            for future in [pool.submit(run_one, test, error) for test in ordered(TOP_BENCH)]:
+                future.result()
+            lanes.finish("top")
+
+        def unit_lane():
+            for tb in benches:
+                if tb == TOP_BENCH:
+                    continue
+                lanes.take("unit")
+                try:
+                    error = build(tb, 1, options.toggle, log_dir)
+                finally:
+                    lanes.release("unit")
+                for test in ordered(tb):
+                    run_one(test, error)
+            lanes.finish("unit")
+
+        with concurrent.futures.ThreadPoolExecutor(max_workers=options.jobs + 2) as pool:
+            futures = [pool.submit(unit_lane), pool.submit(top_lane, pool)]
+            for future in futures:
                 future.result()
 
-        inputs = []
         for test in tests:
             passed, detail = outcomes[test[0]]
-            data = data_dir / f"{test[0]}.dat"
             match = re.match(r"([0-9.]+) s$", detail)
             if match:
                 durations[test[0]] = float(match.group(1))
@@ -311,18 +353,22 @@ def main():
             else:
                 ok = False
                 print(f"FAIL {test[0]} {detail}")
-            # A known failure still drives the design, so its data is kept. An unexpected
-            # failure is left out.
-            if (passed or test[0] in known) and data.exists():
-                inputs.append(str(data))
         durations_path.write_text(json.dumps(durations, indent=1))
         print(f"MEASURE coverage_run_seconds {time.monotonic() - start:.0f}")
 
-        if not inputs:
-            print("FAIL coverage, no coverage data written")
-            return 1
-        subprocess.run(["verilator_coverage", "--write", str(merged)] + inputs, check=True,
-                       cwd=ROOT, stdout=subprocess.DEVNULL)
+    # A known failure still drives the design, so its data is kept. An unexpected failure is
+    # left out. With --report-only the tests recorded so far are merged.
+    statuses = dict(line.split() for line in outcome_path.read_text().splitlines()
+                    if line.strip()) if outcome_path.exists() else {}
+    inputs = [str(data_dir / f"{name}.dat") for name, status in sorted(statuses.items())
+              if status in ("PASS", "KNOWN") and (data_dir / f"{name}.dat").exists()]
+    ok = ok and "FAIL" not in statuses.values()
+    if not inputs:
+        print("FAIL coverage, no coverage data written")
+        return 1
+    print(f"MEASURE coverage_tests_merged {len(inputs)}")
+    subprocess.run(["verilator_coverage", "--write", str(merged)] + inputs, check=True,
+                   cwd=ROOT, stdout=subprocess.DEVNULL)
 
     if not merged.exists():
         print(f"FAIL coverage, {merged.relative_to(ROOT)} is missing")
