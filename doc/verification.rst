@@ -347,7 +347,9 @@ Every test runs ``tb_fce`` with a fixed seed from ``dv/tests.list``, from random
 Cover points
 ------------
 
-The cover points are cover properties in ``cal_fce_cover`` (``dv/sva/cal_fce_cover.sv``), bound to ``cal_fce`` and compiled into ``tb_fce`` by ``make coverage`` only. Their counts are read from the merged coverage data file, never from a test's own output. The four cover properties of ``cal_fce_sva`` are also reported.
+The cover points are cover properties and covergroups in ``cal_fce_cover`` (``dv/sva/cal_fce_cover.sv``), bound to ``cal_fce`` and compiled into ``tb_fce`` by ``make coverage`` only. Their counts are read from the merged coverage data file, never from a test's own output. The cover properties of the bound checkers are also reported. A cover property is named by its module and label and counts as hit in any instance and any testbench. A covergroup bin is named by group, coverpoint or cross, and bin.
+
+Verilator writes the copies of a cover property inside a generate loop as one point, so the points that come per value (exception code, profile with RSS field, profile with frame kind) are covergroup bins. The covergroups sample on every clock with an ``iff`` guard.
 
 The tests meant to reach each point:
 
@@ -379,12 +381,12 @@ The tests meant to reach each point:
      - an access phase without ``pready``, and one that completes with ``pslverr``
    * - ``apb_first_cycle_after_reset``
      - an access that completes in the first cycle after the synchronized reset ends
-   * - ``g_exception[c].exception_at_port``
+   * - ``exception_cg.code.value[c]``
      - a result with exception code ``c`` transferred, for every code 0 to 10
-   * - ``g_profile[p].g_rss_field[f].profile_rss_field``
-     - a header accepted on a port with key profile ``p`` and RSS field ``f`` set, for all 4 profiles and 5 fields
-   * - ``g_frame[p].vxlan``, ``nvgre``, ``ipv6``, ``non_ip``
-     - a parsed frame of that kind under key profile ``p``
+   * - ``profile_rss_cg.profile_<field>``
+     - a header accepted on a port with each key profile and RSS field ``<field>`` set, one cross bin per profile, for the 5 fields
+   * - ``frame_cg.profile_<kind>``
+     - a parsed frame of kind ``vxlan``, ``nvgre``, ``ipv6`` or ``non_ip``, one cross bin per key profile
    * - ``eviction``, ``merge``
      - the event counters' eviction and merge pulses
    * - ``set_all_ways_pending``

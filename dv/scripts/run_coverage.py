@@ -153,9 +153,15 @@ def report(points, unreachable, out):
     for fields, count in points.values():
         kind = fields.get("t")
         path = fields.get("f", "")
+        # A cover property is named by its module and label and a covergroup bin by its
+        # path in the group, so a point counts as hit in any instance and any bench.
         page = fields.get("page", "")
-        if kind in ("user", "covergroup") or page.startswith(("v_user", "v_covergroup")):
+        if kind == "covergroup" or page.startswith("v_covergroup"):
             name = fields.get("h", "")
+            bins[name] = bins.get(name, 0) + count
+            continue
+        if kind == "user" or page.startswith("v_user"):
+            name = page.partition("/")[2] + "." + fields.get("o", "")
             bins[name] = bins.get(name, 0) + count
             continue
         unit = unit_of(path)
@@ -201,17 +207,15 @@ def report(points, unreachable, out):
 
     print("\nCover points", file=out)
     for name in sorted(bins):
-        short = re.sub(r"^.*?u_cal_fce_cover\.", "", name)
         if bins[name]:
-            print(f"HIT {short} {bins[name]}", file=out)
-        elif short in unreachable:
-            print(f"UNREACHABLE {short}: {unreachable[short]}", file=out)
+            print(f"HIT {name} {bins[name]}", file=out)
+        elif name in unreachable:
+            print(f"UNREACHABLE {name}: {unreachable[name]}", file=out)
         else:
             failed = True
-            print(f"MISS {short}", file=out)
-    seen = {re.sub(r"^.*?u_cal_fce_cover\.", "", name) for name in bins}
-    for short in sorted(set(unreachable) - seen):
-        print(f"UNREACHABLE {short}: {unreachable[short]}", file=out)
+            print(f"MISS {name}", file=out)
+    for name in sorted(set(unreachable) - set(bins)):
+        print(f"UNREACHABLE {name}: {unreachable[name]}", file=out)
     return failed
 
 
@@ -257,7 +261,11 @@ def main():
     parser.add_argument("--filter", default="")
     parser.add_argument("--toggle", action="store_true", help="add toggle coverage")
     parser.add_argument("--report-only", action="store_true", help="merge and report only")
+    parser.add_argument("--work", help="build and data folder, build/coverage if not given")
     options = parser.parse_args()
+    global WORK
+    if options.work:
+        WORK = Path(options.work).resolve()
 
     log_dir = WORK / "log"
     data_dir = WORK / "data"

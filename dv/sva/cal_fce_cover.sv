@@ -147,43 +147,60 @@ module cal_fce_cover
   apb_first_cycle_after_reset :
   cover property (@(posedge clk) rst_sync_n && !reset_late_q && psel && penable && pready);
 
+  // Coverage data merges the copies of a cover property in a generate loop into one point, so
+  // the bins that come per value are covergroup bins instead.
+  cal_rss_set_t  accept_rss;
+  cal_profile_e  accept_profile;
+  cal_profile_e  parsed_profile;
+
+  assign accept_rss = cfg.port_cfg[hdr_port].rss_set;
+  assign accept_profile = cfg.port_cfg[hdr_port].profile;
+  assign parsed_profile = parser_result_s7.key.meta.profile;
+
   // Every exception code at the result port
-  for (genvar code = 0; code <= int'(EXC_FRAG_TIMEOUT); code++) begin : g_exception
-    exception_at_port :
-    cover property (@(posedge clk) disable iff (!rst_n) transfer
-        && (res_exception == EXC_WIDTH'(code)));
-  end
+  covergroup exception_cg @(posedge clk);
+    code: coverpoint res_exception iff (rst_n && transfer) {
+      bins value[] = {[0 : int'(EXC_FRAG_TIMEOUT)]};
+    }
+  endgroup
 
   // Every key profile with every RSS field set, at acceptance
-  for (genvar profile = 0; profile < 4; profile++) begin : g_profile
-    for (genvar field = 0; field < $bits(cal_rss_set_t); field++) begin : g_rss_field
-      profile_rss_field :
-      cover property (@(posedge clk) disable iff (!rst_n) accept
-          && (cfg.port_cfg[hdr_port].profile == cal_profile_e'(profile))
-          && cfg.port_cfg[hdr_port].rss_set[field]);
-    end
-  end
+  covergroup profile_rss_cg @(posedge clk);
+    profile: coverpoint accept_profile iff (rst_n && accept);
+    ipv4: coverpoint accept_rss.ipv4 iff (rst_n && accept) {bins set = {1};}
+    ipv6: coverpoint accept_rss.ipv6 iff (rst_n && accept) {bins set = {1};}
+    tcp_4tuple: coverpoint accept_rss.tcp_4tuple iff (rst_n && accept) {bins set = {1};}
+    udp_4tuple: coverpoint accept_rss.udp_4tuple iff (rst_n && accept) {bins set = {1};}
+    inner: coverpoint accept_rss.inner iff (rst_n && accept) {bins set = {1};}
+    profile_ipv4: cross profile, ipv4;
+    profile_ipv6: cross profile, ipv6;
+    profile_tcp_4tuple: cross profile, tcp_4tuple;
+    profile_udp_4tuple: cross profile, udp_4tuple;
+    profile_inner: cross profile, inner;
+  endgroup
 
   // Frame kinds under every profile, at the parser output
-  for (genvar profile = 0; profile < 4; profile++) begin : g_frame
-    vxlan :
-    cover property (@(posedge clk) disable iff (!rst_n) parser_valid_s7
-        && (parser_result_s7.key.meta.profile == cal_profile_e'(profile))
-        && (parser_result_s7.key.meta.tunnel_type == TUNNEL_VXLAN));
-    nvgre :
-    cover property (@(posedge clk) disable iff (!rst_n) parser_valid_s7
-        && (parser_result_s7.key.meta.profile == cal_profile_e'(profile))
-        && (parser_result_s7.key.meta.tunnel_type == TUNNEL_NVGRE));
-    ipv6 :
-    cover property (@(posedge clk) disable iff (!rst_n) parser_valid_s7
-        && (parser_result_s7.key.meta.profile == cal_profile_e'(profile))
-        && (parser_result_s7.key.meta.l3_type == L3_IPV6));
-    non_ip :
-    cover property (@(posedge clk) disable iff (!rst_n) parser_valid_s7
-        && (parser_result_s7.key.meta.profile == cal_profile_e'(profile))
-        && (parser_result_s7.key.meta.l3_type == L3_NONE)
-        && (parser_result_s7.exception == EXC_NONE));
-  end
+  covergroup frame_cg @(posedge clk);
+    profile: coverpoint parsed_profile iff (rst_n && parser_valid_s7);
+    vxlan: coverpoint parser_result_s7.key.meta.tunnel_type == TUNNEL_VXLAN
+        iff (rst_n && parser_valid_s7) {bins set = {1};}
+    nvgre: coverpoint parser_result_s7.key.meta.tunnel_type == TUNNEL_NVGRE
+        iff (rst_n && parser_valid_s7) {bins set = {1};}
+    ipv6: coverpoint parser_result_s7.key.meta.l3_type == L3_IPV6
+        iff (rst_n && parser_valid_s7) {bins set = {1};}
+    non_ip: coverpoint (parser_result_s7.key.meta.l3_type == L3_NONE)
+        && (parser_result_s7.exception == EXC_NONE) iff (rst_n && parser_valid_s7) {
+      bins set = {1};
+    }
+    profile_vxlan: cross profile, vxlan;
+    profile_nvgre: cross profile, nvgre;
+    profile_ipv6: cross profile, ipv6;
+    profile_non_ip: cross profile, non_ip;
+  endgroup
+
+  exception_cg exception_bins = new();
+  profile_rss_cg profile_rss_bins = new();
+  frame_cg frame_bins = new();
 
   // CACHE AND MISS TRACKER
   eviction :
