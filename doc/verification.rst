@@ -557,18 +557,24 @@ Coverage
 
 * ``tb_fce`` is built first, on all but one core, while the unit testbenches build and run one at a time on the remaining core;
 * each testbench's tests start as soon as it is built, longest first once a run has recorded their times;
-* the instrumented RTL is compiled at ``-O1``, and the rules of ``dv/sim_opt.mk`` still apply, so the stimulus file of ``tb_fce`` is compiled at ``-O0``.
+* the instrumented testbenches are compiled at ``-O1``, except ``tb_frag`` at ``-O0``, and the rules of ``dv/sim_opt.mk`` still apply, so the stimulus file of ``tb_fce`` is compiled at ``-O0``.
 
-The data of a test that passes or is listed in ``dv/known_failures.txt`` is merged. A test that fails otherwise fails the run and its data is left out.
+``tb_frag`` is the exception because its model is one large C++ file, which took 40 minutes at ``-O1`` on the loaded host, while its tests are short. The parser and rule search benches must stay optimized, as their tests run one to two orders of magnitude longer at ``-O0`` (``parser_unit_seed2`` ran for more than 13 minutes against 3.7 seconds in ``make test``).
+
+The data of a test that passes or is listed in ``dv/known_failures.txt`` is merged. A test that fails otherwise fails the run and its data is left out. Note that a test that ends in ``$stop`` writes no data file, which is the case for every known failure of ``tb_fce``. ``--report-only`` merges the data of the tests recorded so far and reports it, and ``--work`` selects another build folder.
 
 A unit is a group of RTL files (``cal_parser*``, ``cal_hash*``, ``cal_flow_cache`` and ``cal_cache_*``, ``cal_miss_tracker`` and ``cal_tracker_*``, ``cal_rule_search`` and ``cal_search_*``, ``cal_update_*``, ``cal_frag_*``, ``cal_regs``, ``cal_result_arb``, ``cal_fce``, the RAM and reset wrappers, and ``cal_pkg``). The instances of one module are merged. A line counts as covered when a line point that spans it was hit, and a branch is every ``if``, ``else``, ``case`` and conditional operator arm. A unit passes at 90% of both. The report lists the five largest uncovered blocks of each unit, and ``build/coverage/uncovered.txt`` every uncovered block and branch. No exclusions are defined. Each cover point is printed on its own line with its count from the merged file, as HIT, MISS or UNREACHABLE.
 
 Coverage results
 ~~~~~~~~~~~~~~~~
 
-A full run of ``make coverage`` has not completed yet. On the shared host, verilating and compiling the instrumented ``tb_fce`` took more than 40 minutes on its own, and the instrumented ``tb_cache`` 54 minutes at ``-Os``. A run with the compile at ``-O1`` was started for the top-level tests and had not finished its build when these notes were written. The full regression under coverage is therefore far too slow to run beside ``make test`` in CI on such a host.
+These figures come from one run of ``make coverage`` (``COVERAGE_JOBS=3``) on a host shared with seven other builds, load average about 20 on 8 cores. It took 2,742 seconds, builds included, after ``tb_fce`` had been built in an earlier run of the same target (2,032 seconds on two cores). The run merged the data of 80 tests. It is not a complete regression:
 
-The cache unit tests (the thirteen ``cache_*`` lines of ``dv/tests.list``) were run with the instrumented ``tb_cache`` and their data merged and reported by the same script. They took 144 seconds on three cores and gave the figures below. The only uncovered block is ``rtl/cal_flow_cache.sv`` lines 430 to 431.
+* the seven tests ``parser_unit_*`` and ``search_capacity_*`` were stopped, because that run built the unit benches at ``-O0`` and they would have taken hours. The script now builds them at ``-O1``, which has not been run yet;
+* ``fce_frag_dense``, ``fce_frag_miss_timeout`` and ``fce_frag_tunnel`` failed as listed in ``dv/known_failures.txt`` and wrote no data;
+* the run used the cover module from before its per-value points became covergroup bins, so the exception code, profile with RSS field and profile with frame kind points were counted as one point each (every one of them hit).
+
+Every other test passed with all checkers bound, the new ones included.
 
 .. list-table::
    :header-rows: 1
@@ -577,17 +583,55 @@ The cache unit tests (the thirteen ``cache_*`` lines of ``dv/tests.list``) were 
    * - Unit
      - Lines
      - Branches
+   * - parser
+     - 100% (233 of 233)
+     - 100% (121 of 121)
+   * - hash
+     - 100% (59 of 59)
+     - 100% (49 of 49)
    * - flow cache
-     - 99.0% (194 of 196)
-     - 97.9% (232 of 237)
+     - 100% (196 of 196)
+     - 99.2% (235 of 237)
+   * - miss tracker
+     - 100% (93 of 93)
+     - 100% (89 of 89)
+   * - rule search
+     - 100% (223 of 223)
+     - 100% (135 of 135)
+   * - update controller
+     - 96.7% (207 of 214)
+     - 96.4% (185 of 192)
+   * - fragment table
+     - 100% (163 of 163)
+     - 98.5% (201 of 204)
+   * - registers
+     - 100% (83 of 83)
+     - 100% (75 of 75)
    * - result arbiter
-     - 100% (20 of 20)
-     - 100% (27 of 27)
-   * - RAM and reset wrappers
+     - 100% (33 of 33)
+     - 100% (32 of 32)
+   * - top level
      - 100% (14 of 14)
-     - 100% (6 of 6)
+     - no branches
+   * - RAM and reset wrappers
+     - 100% (33 of 33)
+     - 100% (22 of 22)
 
-The cover points need ``tb_fce`` and have not been read from a data file yet.
+Three constant functions are excluded in ``dv/cover_unreachable.txt``, because they run only at elaboration: ``pick_macro`` in ``cal_sram_sp`` and ``cal_regfile``, and ``hash_taps`` in ``cal_search_hash``.
+
+The remaining gaps are these:
+
+* ``cal_update_reloc`` lines 55 to 61 are the arms of the ``case`` in the function ``read_schedule``. The function's entry was hit 34 times and relocations with one and two moves were covered, so the arms did run. We take this as a limit of Verilator's counting for a ``case`` inside a function and not as a test gap.
+* Five ``else`` arms are the saturation of wait counters: ``fill_wait_q`` in ``cal_cache_maint``, ``wait_q`` in ``cal_cache_scrub``, and ``sweep_wait_q``, ``wb_wait_q`` and ``release_wait_q`` in ``cal_frag_table``. A wait that reaches its force age raises a forced slot, which serves it long before the counter reaches all ones.
+
+Four cover points of ``cal_fce_cover`` were not hit. Each can be reached and needs a test:
+
+* ``command_table_full``, an insert refused with ``STATUS_TABLE_FULL``;
+* ``forced_fill_slot``, a fill that waits ``MAINT_FORCE_AGE`` cycles for a free slot;
+* ``parked_series_timeout_in_tracker`` (corner case 4), which ``fce_frag_miss_timeout`` is written for, but that test fails and writes no data;
+* ``result_held_across_update``, ``res_ready`` held low from before the scrub starts until the update commits.
+
+All other cover points were hit, including the other three corner cases (``stale_fill_dropped_insert`` 21 times, ``set_all_ways_pending`` 4,622 times, ``deleted_index_reused_in_scrub`` 756 times), ``forced_fragment_slot`` (4), ``tracker_full``, ``merge_pool_full``, ``forced_install_slot`` and ``apb_first_cycle_after_reset`` (37).
 
 Status
 ------

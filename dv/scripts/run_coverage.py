@@ -22,14 +22,16 @@ TARGET = 90.0
 SIM_FLAGS = ["--binary", "--timing", "--assert", "-Wno-fatal", "--x-assign", "unique",
              "--x-initial", "unique", "--coverage-line", "--coverage-user"]
 
-# The instrumented top level is compiled at -O1, which gcc finishes far sooner than -Os, and
-# the unit benches at -O0, because their tests are short. The testbench rules of
-# dv/sim_opt.mk are kept, because a command-line OPT_FAST would override them and put the
-# top-level stimulus file back at full optimization.
+# Instrumented benches are compiled at -O1, which gcc finishes far sooner than -Os. tb_frag
+# is compiled at -O0, because its model is one large file that takes most of an hour at -O1
+# and its tests are short. The parser bench must not be, as its tests then run a hundred times
+# longer. The testbench rules of dv/sim_opt.mk are kept, because a command-line OPT_FAST would
+# override them and put the top-level stimulus file back at full optimization.
 OPT_MAKEFILE = """include {sim_opt}
 OPT_FAST = {level}
 OPT_GLOBAL = -O1
 """
+UNOPTIMIZED_BENCHES = {"tb_frag"}
 TOP_BENCH = "tb_fce"
 
 # Functional cover points are added to the benches that hold the engine.
@@ -70,7 +72,7 @@ def build(tb, jobs, toggle, log_dir):
     mdir = WORK / "sim" / tb
     mdir.mkdir(parents=True, exist_ok=True)
     (mdir / "sim").unlink(missing_ok=True)
-    options = WORK / ("opt.mk" if tb == TOP_BENCH else "opt_unit.mk")
+    options = WORK / ("opt_O0.mk" if tb in UNOPTIMIZED_BENCHES else "opt.mk")
     command = (["verilator"] + flags + ["-j", str(jobs), "-MAKEFLAGS", f"-f {options}",
                                         "-f", f"dv/{tb}.f"] + extra
                + ["--Mdir", str(mdir), "-o", "sim"])
@@ -144,7 +146,16 @@ def percent(hit, total):
     return 100.0 * hit / total if total else 100.0
 
 
+EXCLUSION = re.compile(r"^(rtl/\S+\.sv):(\d+(?:-\d+)?)$")
+
+
 def report(points, unreachable, out):
+    # Entries of the form file:lines in the unreachable list exclude RTL lines.
+    excluded = defaultdict(set)
+    for name, reason in unreachable.items():
+        match = EXCLUSION.match(name)
+        if match:
+            excluded[match.group(1)] |= span_lines(match.group(2))
     # Instances of one module are merged, a point counts as hit in any of them.
     lines = defaultdict(lambda: defaultdict(int))
     branches = defaultdict(lambda: defaultdict(int))
@@ -168,6 +179,9 @@ def report(points, unreachable, out):
         if unit is None:
             continue
         spans = span_lines(fields.get("S", fields.get("l", "")))
+        # A point that lies wholly inside an excluded range of its file is left out.
+        if spans and spans <= excluded.get(path, set()):
+            continue
         if kind == "line":
             for number in spans:
                 lines[unit][(path, number)] += count
@@ -205,6 +219,11 @@ def report(points, unreachable, out):
                 if count == 0:
                     print(f"BRANCH {unit} {path}:{line} {kind}", file=listing)
 
+    print("\nExcluded lines", file=out)
+    for name, reason in sorted(unreachable.items()):
+        if EXCLUSION.match(name):
+            print(f"EXCLUDED {name}: {reason}", file=out)
+
     print("\nCover points", file=out)
     for name in sorted(bins):
         if bins[name]:
@@ -215,7 +234,8 @@ def report(points, unreachable, out):
             failed = True
             print(f"MISS {name}", file=out)
     for name in sorted(set(unreachable) - set(bins)):
-        print(f"UNREACHABLE {name}: {unreachable[name]}", file=out)
+        if not EXCLUSION.match(name):
+            print(f"UNREACHABLE {name}: {unreachable[name]}", file=out)
     return failed
 
 
@@ -232,11 +252,6 @@ class Lanes:
         with self.condition:
             self.condition.wait_for(lambda: self.free[lane] > 0)
             self.free[lane] -= 1
-
-    def give(self, lane):
-        with self.condition:
-            self.free[lane] += 1
-            self.condition.notify_all()
 
     def finish(self, lane):
         other = "unit" if lane == "top" else "top"
@@ -281,7 +296,7 @@ def main():
             stale.unlink()
         merged.unlink(missing_ok=True)
         outcome_path.unlink(missing_ok=True)
-        for name, level in (("opt.mk", "-O1"), ("opt_unit.mk", "-O0")):
+        for name, level in (("opt.mk", "-O1"), ("opt_O0.mk", "-O0")):
             (WORK / name).write_text(OPT_MAKEFILE.format(sim_opt=ROOT / "dv" / "sim_opt.mk",
                                                          level=level))
         tests = run_tests.read_table(ROOT / "dv" / "tests.list", 2)
