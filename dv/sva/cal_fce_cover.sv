@@ -4,54 +4,54 @@ module cal_fce_cover
   import cal_cache_pkg::*;
   import cal_frag_pkg::*;
 (
-    input logic                                    clk,
-    input logic                                    rst_n,
-    input logic                                    rst_sync_n,
-    input logic                                    hdr_valid,
-    input logic                                    hdr_ready,
-    input logic          [      PORT_WIDTH-1:0]    hdr_port,
-    input logic                                    res_valid,
-    input logic                                    res_ready,
-    input logic          [       EXC_WIDTH-1:0]    res_exception,
-    input logic                                    psel,
-    input logic                                    penable,
-    input logic                                    pwrite,
-    input logic                                    pready,
-    input logic                                    pslverr,
-    input cal_cfg_t                                cfg,
-    input cal_events_t                             events,
-    input logic                                    parser_valid_s7,
-    input cal_parse_t                              parser_result_s7,
-    input logic                                    regs_update_cmd_valid,
-    input cal_rule_cmd_t                           regs_update_cmd,
-    input logic                                    update_regs_done,
-    input cal_status_e                             update_regs_status,
-    input logic                                    update_busy,
-    input logic                                    update_cache_scrub_start,
-    input logic                                    cache_update_scrub_done,
-    input logic                                    hash_regs_error,
-    input logic                                    regs_hash_sel,
-    input logic                                    search_init_done,
-    input logic                                    tracker_cache_entry_avail,
-    input logic          [     POOL_ID_WIDTH:0]    tracker_cache_pool_free,
-    input logic                                    fill_drop,
-    input cal_way_state_e [     CACHE_WAYS-1:0]    head_ways,
-    input logic                                    install_force_next,
-    input logic                                    fill_force_next,
-    input logic                                    update_cache_pending_insert,
-    input logic          [  FRAG_AGE_WIDTH-1:0]    frag_wb_wait,
-    input logic          [  FRAG_AGE_WIDTH-1:0]    frag_release_wait,
-    input logic          [  FRAG_AGE_WIDTH-1:0]    frag_sweep_wait,
-    input logic                                    tracker_append_valid,
-    input logic                                    cache_tracker_tag_valid_d,
-    input cal_frag_tag_t                           cache_tracker_tag_d,
-    input logic                                    tracker_arb_valid,
-    input logic                                    arb_tracker_ready,
-    input logic                                    tracker_arb_tag_valid,
-    input cal_frag_tag_t                           tracker_arb_tag,
-    input logic          [ FRAG_PARK_SLOTS-1:0]    park_slot_live,
-    input logic          [ FRAG_PARK_SLOTS-1:0]    park_timeout_hit,
-    input logic          [ FRAG_PARK_SLOTS-1:0][FRAG_INDEX_WIDTH-1:0] park_entry
+    input logic                                                       clk,
+    input logic                                                       rst_n,
+    input logic                                                       rst_sync_n,
+    input logic                                                       hdr_valid,
+    input logic                                                       hdr_ready,
+    input logic           [     PORT_WIDTH-1:0]                       hdr_port,
+    input logic                                                       res_valid,
+    input logic                                                       res_ready,
+    input logic           [      EXC_WIDTH-1:0]                       res_exception,
+    input logic                                                       psel,
+    input logic                                                       penable,
+    input logic                                                       pwrite,
+    input logic                                                       pready,
+    input logic                                                       pslverr,
+    input cal_cfg_t                                                   cfg,
+    input cal_events_t                                                events,
+    input logic                                                       parser_valid_s7,
+    input cal_parse_t                                                 parser_result_s7,
+    input logic                                                       regs_update_cmd_valid,
+    input cal_rule_cmd_t                                              regs_update_cmd,
+    input logic                                                       update_regs_done,
+    input cal_status_e                                                update_regs_status,
+    input logic                                                       update_busy,
+    input logic                                                       update_cache_scrub_start,
+    input logic                                                       cache_update_scrub_done,
+    input logic                                                       hash_regs_error,
+    input logic                                                       regs_hash_sel,
+    input logic                                                       search_init_done,
+    input logic                                                       tracker_cache_entry_avail,
+    input logic           [    POOL_ID_WIDTH:0]                       tracker_cache_pool_free,
+    input logic                                                       fill_drop,
+    input cal_way_state_e [     CACHE_WAYS-1:0]                       head_ways,
+    input logic                                                       install_force_next,
+    input logic                                                       fill_force_next,
+    input logic                                                       update_cache_pending_insert,
+    input logic           [ FRAG_AGE_WIDTH-1:0]                       frag_wb_wait,
+    input logic           [ FRAG_AGE_WIDTH-1:0]                       frag_release_wait,
+    input logic           [ FRAG_AGE_WIDTH-1:0]                       frag_sweep_wait,
+    input logic                                                       tracker_append_valid,
+    input logic                                                       cache_tracker_tag_valid_d,
+    input cal_frag_tag_t                                              cache_tracker_tag_d,
+    input logic                                                       tracker_arb_valid,
+    input logic                                                       arb_tracker_ready,
+    input logic                                                       tracker_arb_tag_valid,
+    input cal_frag_tag_t                                              tracker_arb_tag,
+    input logic           [FRAG_PARK_SLOTS-1:0]                       park_slot_live,
+    input logic           [FRAG_PARK_SLOTS-1:0]                       park_timeout_hit,
+    input logic           [FRAG_PARK_SLOTS-1:0][FRAG_INDEX_WIDTH-1:0] park_entry
 );
 
   logic accept;
@@ -149,9 +149,9 @@ module cal_fce_cover
 
   // Coverage data merges the copies of a cover property in a generate loop into one point, so
   // the bins that come per value are covergroup bins instead.
-  cal_rss_set_t  accept_rss;
-  cal_profile_e  accept_profile;
-  cal_profile_e  parsed_profile;
+  cal_rss_set_t accept_rss;
+  cal_profile_e accept_profile;
+  cal_profile_e parsed_profile;
 
   assign accept_rss = cfg.port_cfg[hdr_port].rss_set;
   assign accept_profile = cfg.port_cfg[hdr_port].profile;
@@ -183,11 +183,16 @@ module cal_fce_cover
   covergroup frame_cg @(posedge clk);
     profile: coverpoint parsed_profile iff (rst_n && parser_valid_s7);
     vxlan: coverpoint parser_result_s7.key.meta.tunnel_type == TUNNEL_VXLAN
-        iff (rst_n && parser_valid_s7) {bins set = {1};}
+        iff (rst_n && parser_valid_s7) {
+      bins set = {1};
+    }
     nvgre: coverpoint parser_result_s7.key.meta.tunnel_type == TUNNEL_NVGRE
-        iff (rst_n && parser_valid_s7) {bins set = {1};}
-    ipv6: coverpoint parser_result_s7.key.meta.l3_type == L3_IPV6
-        iff (rst_n && parser_valid_s7) {bins set = {1};}
+        iff (rst_n && parser_valid_s7) {
+      bins set = {1};
+    }
+    ipv6: coverpoint parser_result_s7.key.meta.l3_type == L3_IPV6 iff (rst_n && parser_valid_s7) {
+      bins set = {1};
+    }
     non_ip: coverpoint (parser_result_s7.key.meta.l3_type == L3_NONE)
         && (parser_result_s7.exception == EXC_NONE) iff (rst_n && parser_valid_s7) {
       bins set = {1};
@@ -264,52 +269,52 @@ module cal_fce_cover
 endmodule
 
 bind cal_fce cal_fce_cover u_cal_fce_cover (
-    .clk                      (clk),
-    .rst_n                    (rst_n),
-    .rst_sync_n               (rst_sync_n),
-    .hdr_valid                (hdr_valid),
-    .hdr_ready                (hdr_ready),
-    .hdr_port                 (hdr_port),
-    .res_valid                (res_valid),
-    .res_ready                (res_ready),
-    .res_exception            (res_exception),
-    .psel                     (psel),
-    .penable                  (penable),
-    .pwrite                   (pwrite),
-    .pready                   (pready),
-    .pslverr                  (pslverr),
-    .cfg                      (cfg),
-    .events                   (events),
-    .parser_valid_s7          (parser_valid_s7),
-    .parser_result_s7         (parser_result_s7),
-    .regs_update_cmd_valid    (regs_update_cmd_valid),
-    .regs_update_cmd          (regs_update_cmd),
-    .update_regs_done         (update_regs_done),
-    .update_regs_status       (update_regs_status),
-    .update_busy              (update_busy),
-    .update_cache_scrub_start (update_cache_scrub_start),
-    .cache_update_scrub_done  (cache_update_scrub_done),
-    .hash_regs_error          (hash_regs_error),
-    .regs_hash_sel            (regs_hash_sel),
-    .search_init_done         (search_init_done),
-    .tracker_cache_entry_avail(tracker_cache_entry_avail),
-    .tracker_cache_pool_free  (tracker_cache_pool_free),
-    .fill_drop                (u_flow_cache.fill_drop),
-    .head_ways                (u_flow_cache.state_ways_next),
-    .install_force_next       (u_flow_cache.u_maint.install_force_next),
-    .fill_force_next          (u_flow_cache.u_maint.fill_force_next),
+    .clk                        (clk),
+    .rst_n                      (rst_n),
+    .rst_sync_n                 (rst_sync_n),
+    .hdr_valid                  (hdr_valid),
+    .hdr_ready                  (hdr_ready),
+    .hdr_port                   (hdr_port),
+    .res_valid                  (res_valid),
+    .res_ready                  (res_ready),
+    .res_exception              (res_exception),
+    .psel                       (psel),
+    .penable                    (penable),
+    .pwrite                     (pwrite),
+    .pready                     (pready),
+    .pslverr                    (pslverr),
+    .cfg                        (cfg),
+    .events                     (events),
+    .parser_valid_s7            (parser_valid_s7),
+    .parser_result_s7           (parser_result_s7),
+    .regs_update_cmd_valid      (regs_update_cmd_valid),
+    .regs_update_cmd            (regs_update_cmd),
+    .update_regs_done           (update_regs_done),
+    .update_regs_status         (update_regs_status),
+    .update_busy                (update_busy),
+    .update_cache_scrub_start   (update_cache_scrub_start),
+    .cache_update_scrub_done    (cache_update_scrub_done),
+    .hash_regs_error            (hash_regs_error),
+    .regs_hash_sel              (regs_hash_sel),
+    .search_init_done           (search_init_done),
+    .tracker_cache_entry_avail  (tracker_cache_entry_avail),
+    .tracker_cache_pool_free    (tracker_cache_pool_free),
+    .fill_drop                  (u_flow_cache.fill_drop),
+    .head_ways                  (u_flow_cache.state_ways_next),
+    .install_force_next         (u_flow_cache.u_maint.install_force_next),
+    .fill_force_next            (u_flow_cache.u_maint.fill_force_next),
     .update_cache_pending_insert(update_cache_pending_insert),
-    .frag_wb_wait             (u_frag_table.wb_wait_q),
-    .frag_release_wait        (u_frag_table.release_wait_q),
-    .frag_sweep_wait          (u_frag_table.sweep_wait_q),
-    .tracker_append_valid     (u_miss_tracker.append_valid),
-    .cache_tracker_tag_valid_d(cache_tracker_tag_valid_d),
-    .cache_tracker_tag_d      (cache_tracker_tag_d),
-    .tracker_arb_valid        (tracker_arb_valid),
-    .arb_tracker_ready        (arb_tracker_ready),
-    .tracker_arb_tag_valid    (tracker_arb_tag_valid),
-    .tracker_arb_tag          (tracker_arb_tag),
-    .park_slot_live           (u_frag_table.u_park.slot_live),
-    .park_timeout_hit         (u_frag_table.u_park.timeout_hit),
-    .park_entry               (u_frag_table.u_park.entry_q)
+    .frag_wb_wait               (u_frag_table.wb_wait_q),
+    .frag_release_wait          (u_frag_table.release_wait_q),
+    .frag_sweep_wait            (u_frag_table.sweep_wait_q),
+    .tracker_append_valid       (u_miss_tracker.append_valid),
+    .cache_tracker_tag_valid_d  (cache_tracker_tag_valid_d),
+    .cache_tracker_tag_d        (cache_tracker_tag_d),
+    .tracker_arb_valid          (tracker_arb_valid),
+    .arb_tracker_ready          (arb_tracker_ready),
+    .tracker_arb_tag_valid      (tracker_arb_tag_valid),
+    .tracker_arb_tag            (tracker_arb_tag),
+    .park_slot_live             (u_frag_table.u_park.slot_live),
+    .park_timeout_hit           (u_frag_table.u_park.timeout_hit),
+    .park_entry                 (u_frag_table.u_park.entry_q)
 );

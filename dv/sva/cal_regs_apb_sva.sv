@@ -96,7 +96,7 @@ module cal_regs_apb_sva
   // ACCESS TIMING
   // Register accesses may take wait states, only a rule command waits for an answer.
   apb_access_completes :
-  assert property (disable iff (!rst_n) wait_q < ($clog2(WaitLimit+1))'(WaitLimit))
+  assert property (disable iff (!rst_n) wait_q < ($clog2(WaitLimit + 1))'(WaitLimit))
   else $error("%m: access to %0h waited %0d cycles", paddr, wait_q);
 
   apb_error_completes :

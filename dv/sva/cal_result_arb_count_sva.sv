@@ -3,25 +3,25 @@ module cal_result_arb_count_sva
   import cal_pkg::*;
   import cal_cache_pkg::*;
 (
-    input logic                                                 clk,
-    input logic                                                 rst_n,
-    input logic                                                 cache_arb_valid_s10,
-    input cal_result_t                                          cache_arb_result_s10,
-    input logic                                                 frag_arb_valid_s10,
-    input cal_result_t                                          frag_arb_result_s10,
-    input logic                                                 arb_cache_full,
-    input logic                                                 tracker_arb_valid,
-    input cal_result_t                                          tracker_arb_result,
-    input logic                                                 arb_tracker_ready,
-    input logic                                                 frag_arb_release_valid,
-    input cal_result_t                                          frag_arb_release_result,
-    input logic                                                 arb_frag_release_ready,
-    input logic                                                 res_valid,
-    input logic                                                 res_ready,
-    input cal_result_t                                          res_result,
-    input logic        [ARB_FIFO_COUNT_WIDTH-1:0]               fifo_count,
-    input logic        [$clog2(ARB_FIFO_DEPTH)-1:0]             read_pointer,
-    input logic        [$clog2(ARB_FIFO_DEPTH)-1:0]             write_pointer
+    input logic                                     clk,
+    input logic                                     rst_n,
+    input logic                                     cache_arb_valid_s10,
+    input cal_result_t                              cache_arb_result_s10,
+    input logic                                     frag_arb_valid_s10,
+    input cal_result_t                              frag_arb_result_s10,
+    input logic                                     arb_cache_full,
+    input logic                                     tracker_arb_valid,
+    input cal_result_t                              tracker_arb_result,
+    input logic                                     arb_tracker_ready,
+    input logic                                     frag_arb_release_valid,
+    input cal_result_t                              frag_arb_release_result,
+    input logic                                     arb_frag_release_ready,
+    input logic                                     res_valid,
+    input logic                                     res_ready,
+    input cal_result_t                              res_result,
+    input logic        [  ARB_FIFO_COUNT_WIDTH-1:0] fifo_count,
+    input logic        [$clog2(ARB_FIFO_DEPTH)-1:0] read_pointer,
+    input logic        [$clog2(ARB_FIFO_DEPTH)-1:0] write_pointer
 );
 
   localparam int unsigned PointerWidth = $clog2(ARB_FIFO_DEPTH);
@@ -62,8 +62,7 @@ module cal_result_arb_count_sva
       if (release_enter) begin
         inside_q[frag_arb_release_result.handle] <= 1'b1;
       end
-      held_q <= held_q + 32'(pipe_enter) + 32'(tracker_enter) + 32'(release_enter)
-          - 32'(leave);
+      held_q <= held_q + 32'(pipe_enter) + 32'(tracker_enter) + 32'(release_enter) - 32'(leave);
       full_late_q <= arb_cache_full;
     end
   end
