@@ -559,11 +559,11 @@ Coverage
 * each testbench's tests start as soon as it is built, longest first once a run has recorded their times;
 * the instrumented testbenches are compiled at ``-O1``, except ``tb_frag`` at ``-O0``, and the rules of ``dv/sim_opt.mk`` still apply, so the stimulus file of ``tb_fce`` is compiled at ``-O0``.
 
-``tb_frag`` is the exception because its model is one large C++ file, which took 40 minutes at ``-O1`` on the loaded host, while its tests are short. The parser and rule search benches must stay optimized, as their tests run one to two orders of magnitude longer at ``-O0`` (``parser_unit_seed2`` ran for more than 13 minutes against 3.7 seconds in ``make test``).
+``tb_frag`` is the exception because its model is one large C++ file, which had not finished compiling after 40 minutes at ``-O1`` on the loaded host, while its tests are short. The parser and rule search benches must stay optimized, as their tests run one to two orders of magnitude longer at ``-O0`` (``parser_unit_seed2`` ran for more than 13 minutes against 3.7 seconds in ``make test``).
 
 The data of a test that passes or is listed in ``dv/known_failures.txt`` is merged. A test that fails otherwise fails the run and its data is left out. Note that a test that ends in ``$stop`` writes no data file, which is the case for every known failure of ``tb_fce``. ``--report-only`` merges the data of the tests recorded so far and reports it, and ``--work`` selects another build folder.
 
-A unit is a group of RTL files (``cal_parser*``, ``cal_hash*``, ``cal_flow_cache`` and ``cal_cache_*``, ``cal_miss_tracker`` and ``cal_tracker_*``, ``cal_rule_search`` and ``cal_search_*``, ``cal_update_*``, ``cal_frag_*``, ``cal_regs``, ``cal_result_arb``, ``cal_fce``, the RAM and reset wrappers, and ``cal_pkg``). The instances of one module are merged. A line counts as covered when a line point that spans it was hit, and a branch is every ``if``, ``else``, ``case`` and conditional operator arm. A unit passes at 90% of both. The report lists the five largest uncovered blocks of each unit, and ``build/coverage/uncovered.txt`` every uncovered block and branch. No exclusions are defined. Each cover point is printed on its own line with its count from the merged file, as HIT, MISS or UNREACHABLE.
+A unit is a group of RTL files (``cal_parser*``, ``cal_hash*``, ``cal_flow_cache`` and ``cal_cache_*``, ``cal_miss_tracker`` and ``cal_tracker_*``, ``cal_rule_search`` and ``cal_search_*``, ``cal_update_*``, ``cal_frag_*``, ``cal_regs``, ``cal_result_arb``, ``cal_fce``, the RAM and reset wrappers, and ``cal_pkg``). The instances of one module are merged. A line counts as covered when a line point that spans it was hit, and a branch is every ``if``, ``else``, ``case`` and conditional operator arm. A unit passes at 90% of both. The report lists the five largest uncovered blocks of each unit, and ``build/coverage/uncovered.txt`` every uncovered block and branch. An exclusion is a ``file:lines`` entry in ``dv/cover_unreachable.txt`` with its reason, and the report prints it as EXCLUDED. Each cover point is printed on its own line with its count from the merged file, as HIT, MISS or UNREACHABLE.
 
 Coverage results
 ~~~~~~~~~~~~~~~~
@@ -572,7 +572,7 @@ These figures come from one run of ``make coverage`` (``COVERAGE_JOBS=3``) on a 
 
 * the seven tests ``parser_unit_*`` and ``search_capacity_*`` were stopped, because that run built the unit benches at ``-O0`` and they would have taken hours. The script now builds them at ``-O1``, which has not been run yet;
 * ``fce_frag_dense``, ``fce_frag_miss_timeout`` and ``fce_frag_tunnel`` failed as listed in ``dv/known_failures.txt`` and wrote no data;
-* the run used the cover module from before its per-value points became covergroup bins, so the exception code, profile with RSS field and profile with frame kind points were counted as one point each (every one of them hit).
+* the run used the cover module from before its per-value points became covergroup bins, so the exception code, profile with RSS field and profile with frame kind points were counted as one point each and each of these three points was hit, which does not show that every value was.
 
 Every other test passed with all checkers bound, the new ones included.
 
