@@ -568,9 +568,9 @@ A unit is a group of RTL files (``cal_parser*``, ``cal_hash*``, ``cal_flow_cache
 Coverage results
 ~~~~~~~~~~~~~~~~
 
-These figures come from one run of ``make coverage`` (``COVERAGE_JOBS=3``) on a host shared with seven other builds, load average about 20 on 8 cores. It took 2,742 seconds, builds included, after ``tb_fce`` had been built in an earlier run of the same target (2,032 seconds on two cores). The report merges the data of 84 tests. It is not a complete regression:
+These figures come from one run of ``make coverage`` (``COVERAGE_JOBS=3``) on a host shared with seven other builds, load average about 20 on 8 cores. It took 2,742 seconds, builds included, after ``tb_fce`` had been built in an earlier run of the same target (2,032 seconds on two cores). The report merges the data of 87 tests. The run was not one complete regression:
 
-* the seven tests ``parser_unit_*`` and ``search_capacity_*`` were stopped, because that run built the unit benches at ``-O0`` and they would have taken hours. The script now builds them at ``-O1``. The four parser tests were then run with ``--work build/coverage_units`` (``tb_parser`` built in 563 seconds, tests of 26 to 59 seconds) and passed, and their data is merged into the figures below. The three ``search_capacity`` tests have not been run under coverage;
+* the seven tests ``parser_unit_*`` and ``search_capacity_*`` were stopped, because that run built the unit benches at ``-O0`` and they would have taken hours. The script now builds them at ``-O1``. The seven tests were then run with ``--work build/coverage_units`` in 992 seconds, builds included (``parser_unit_*`` 26 to 59 seconds, ``search_capacity_*`` 41 to 49 seconds), and passed, and their data is merged into the figures below;
 * ``fce_frag_dense``, ``fce_frag_miss_timeout`` and ``fce_frag_tunnel`` failed as listed in ``dv/known_failures.txt`` and wrote no data;
 * the run used the cover module from before its per-value points became covergroup bins, so the exception code, profile with RSS field and profile with frame kind points were counted as one point each and each of these three points was hit, which does not show that every value was.
 
