@@ -352,7 +352,9 @@ Every test runs ``tb_fce`` with a fixed seed from ``dv/tests.list``, from random
 Cover points
 ------------
 
-The cover points are cover properties in ``cal_fce_cover`` (``dv/sva/cal_fce_cover.sv``), bound to ``cal_fce`` and compiled into ``tb_fce`` by ``make coverage`` only. Their counts are read from the merged coverage data file, never from a test's own output. The four cover properties of ``cal_fce_sva`` are also reported.
+The cover points are cover properties and covergroups in ``cal_fce_cover`` (``dv/sva/cal_fce_cover.sv``), bound to ``cal_fce`` and compiled into ``tb_fce`` by ``make coverage`` only. Their counts are read from the merged coverage data file, never from a test's own output. The cover properties of the bound checkers are also reported. A cover property is named by its module and label and counts as hit in any instance and any testbench. A covergroup bin is named by group, coverpoint or cross, and bin.
+
+Verilator writes the copies of a cover property inside a generate loop as one point, so the points that come per value (exception code, profile with RSS field, profile with frame kind) are covergroup bins. The covergroups sample on every clock with an ``iff`` guard.
 
 The tests meant to reach each point:
 
@@ -385,24 +387,32 @@ The tests meant to reach each point:
      - an access phase without ``pready``, and one that completes with ``pslverr``
    * - ``apb_first_cycle_after_reset``
      - an access that completes in the first cycle after the synchronized reset ends
-   * - ``g_exception[c].exception_at_port``
+   * - ``exception_cg.code.value[c]``
      - a result with exception code ``c`` transferred, for every code 0 to 10
-   * - ``g_profile[p].g_rss_field[f].profile_rss_field``
-     - a header accepted on a port with key profile ``p`` and RSS field ``f`` set, for all 4 profiles and 5 fields
-   * - ``g_frame[p].vxlan``, ``nvgre``, ``ipv6``, ``non_ip``
-     - a parsed frame of that kind under key profile ``p``
+   * - ``profile_rss_cg.profile_<field>``
+     - a header accepted on a port with each key profile and RSS field ``<field>`` set, one cross bin per profile, for the 5 fields
+   * - ``frame_cg.profile_<kind>``
+     - a parsed frame of kind ``vxlan``, ``nvgre``, ``ipv6`` or ``non_ip``, one cross bin per key profile
    * - ``eviction``, ``merge``
      - the event counters' eviction and merge pulses
    * - ``set_all_ways_pending``
      - a header reaches D with all four ways of its set pending (corner case 2 of the requirements)
-   * - ``stale_fill_dropped``
-     - a fill found stale by the update check is dropped instead of installed (corner case 1)
+   * - ``stale_fill_dropped_insert``
+     - a fill of an entry allocated before an insert's update point, whose key matches the new rule, is dropped instead of installed (corner case 1)
+   * - ``stale_fill_dropped_delete``
+     - a pre-update fill that returns the index being deleted is dropped
    * - ``deleted_index_reused_in_scrub``
      - an insert of the index of a delete in flight is offered while the scrub runs (corner case 3)
    * - ``tracker_full``, ``merge_pool_full``
      - no free miss tracker entry, and no free merge pool slot
    * - ``forced_install_slot``, ``forced_fill_slot``
      - an install or a fill waited long enough to force a slot in the pipeline
+   * - ``forced_fragment_slot``
+     - a fragment table write-back, parked release or sweep waited ``FRAG_FORCE_AGE`` (6) cycles for the result RAM, which raises the hold request
+   * - ``parked_series_timeout_in_tracker``
+     - a series with live parked fragments times out while a first fragment tagged with the same series entry is in the miss tracker, counted from its append to the pool until its release takes the result port (corner case 4)
+   * - ``fragment_timeout_at_port``
+     - a parked fragment leaves with ``FRAG_TIMEOUT``
    * - ``command_busy_init``, ``command_busy_update``, ``command_table_full``
      - a rule command answered BUSY during the init sweep or an update, and TABLE_FULL
    * - ``result_held_across_update``
@@ -412,14 +422,18 @@ The tests meant to reach each point:
    * - ``reset_in_traffic``, ``reset_with_result_held``, ``reset_in_update``
      - reset asserted with a header offered, with a result held, and during an update
 
-Three groups cannot be hit until the fragment table is connected in ``cal_fce``: exception codes 6 to 10 at the port, a forced fragment slot, and a parked series that times out while its first fragment is still in the miss tracker (corner case 4). They are listed in ``dv/cover_unreachable.txt`` and reported as UNREACHABLE.
+The series point matches the tag by entry index and not by generation, so a tag left from an older series of the same entry would also count. ``dv/cover_unreachable.txt`` lists the points that cannot be hit, each with its reason, and the report prints them as UNREACHABLE.
 
 Formal proofs
 -------------
 
 ``make formal`` runs SymbiYosys on the small control units. Each proof reads the RTL unchanged with ``read_slang`` and binds a harness from ``dv/formal/`` into the unit. The harness restricts the inputs to what the neighbouring units do, keeps a small reference where a property needs one, and states every property as an immediate assertion. A watched requester, entry, handle or drain cycle is an undriven net in the harness, which the proof script turns into an arbitrary constant. Reset is asserted in the first cycle only, except in the APB proof, where it may assert in any cycle.
 
-The same properties are written as concurrent assertions in bound checkers, so every test of ``dv/tests.list`` also runs them (the checker for all requesters, entries and sets, where the proof watches one).
+The same properties are written as concurrent assertions in bound checkers, so every test of ``dv/tests.list`` also runs them (the checker for all requesters, entries and sets, where the proof watches one). Each checker is listed in the file list of ``tb_fce`` and of the unit testbench that holds its unit:
+
+* ``cal_tracker_arbiter_sva``, ``cal_tracker_pool_sva`` and ``cal_miss_tracker_order_sva`` in ``tb_tracker``;
+* ``cal_cache_state_ref_sva`` and ``cal_result_arb_count_sva`` in ``tb_cache`` and ``tb_tracker``;
+* ``cal_update_ctrl_progress_sva`` and ``cal_regs_apb_sva`` in ``tb_fce`` only, because neither unit has a testbench of its own.
 
 .. list-table::
    :header-rows: 1
@@ -464,8 +478,9 @@ Notes on the proofs:
 * The watched set of ``cache_state`` is a parameter, because a symbolic set index keeps all 512 sets in the cone and the induction did not finish. The pending way count is global and has no proof.
 * The ``update_ctrl`` proof runs twice. In task ``cut`` the relocation search (``cal_update_reloc``) is cut and its outputs are free, except that it is assumed to finish its reads within eight cycles and to plan at most two moves. Task ``full`` keeps the relocation search.
 * The ``result_arb`` harness models the pipeline entry from the ports, with the action RAM word in place of the action when ``cache_arb_use_act_ram_s10`` is set and the fragment table result in place of the cache result. It assumes that the flow cache and the fragment table never both have an S10 result, that both stop in the cycle after ``arb_cache_full``, that a released miss or parked fragment holds until taken, and that two sources never offer the same handle in one cycle.
-* The bound checker ``cal_result_arb_count_sva`` counts only the flow cache and tracker sources and has no write-back check. The fragment sources and the write-back are covered by the proof alone.
+* The bound checker ``cal_result_arb_count_sva`` counts all four sources: the flow cache and fragment table results in the S10 slot, released misses and released parked fragments. What the harness assumes of its neighbours is asserted by the checker (one S10 source, nothing in the cycle after ``arb_cache_full``, never a released miss and a parked fragment taken together). It has no write-back check, which the proof alone covers.
 * ``regs`` is proved against its ports as they are on the main branch. Its harness keeps the APB protocol through reset, because the slave takes the access phase from a flop loaded in every cycle, also in reset.
+* ``cal_regs_apb_sva`` lets every access other than a rule command take wait states, so that it holds with a registered read path too. It asserts instead that no such access waits 16 cycles, which is a progress bound and not a wait state count.
 * The placement of rules that the update controller writes has no proof. The bound checker ``cal_update_store_sva`` checks in ``tb_search`` and ``tb_fce`` that every valid slot written goes to its own hashed row and carries the kept bits of its other row, and that the rows the relocation search reads carry them too.
 * The round-robin picks inside ``cal_search_probe`` are functions of that module and have no proof.
 
@@ -697,16 +712,28 @@ The time of the added mutants was not measured end to end. A ``make mutants-chec
 Coverage
 --------
 
-``make coverage`` builds every testbench of ``dv/tests.list`` with ``--coverage-line --coverage-user`` in ``build/coverage/``, runs the tests with the same pass rule as ``make test``, merges the data files with ``verilator_coverage --write`` and reports from ``build/coverage/merged.dat``. ``COVERAGE_FLAGS=--toggle`` adds toggle coverage and ``TESTS`` selects tests as for ``make test``. Builds run one at a time with ``COVERAGE_JOBS`` (3) compile jobs, and the generated C++ is compiled at ``-O1`` because the instrumented top level takes far too long at ``-Os``.
+``make coverage`` builds every testbench of ``dv/tests.list`` once with ``--coverage-line --coverage-user`` in ``build/coverage/``, runs its tests with the same pass rule as ``make test``, merges the data files with ``verilator_coverage --write`` and reports from ``build/coverage/merged.dat``. ``COVERAGE_FLAGS=--toggle`` adds toggle coverage and ``TESTS`` selects tests as for ``make test``. The run stays within ``COVERAGE_JOBS`` (3) cores:
 
-A unit is a group of RTL files (``cal_parser*``, ``cal_hash*``, ``cal_flow_cache`` and ``cal_cache_*``, ``cal_miss_tracker`` and ``cal_tracker_*``, ``cal_rule_search`` and ``cal_search_*``, ``cal_update_*``, ``cal_frag_*``, ``cal_regs``, ``cal_result_arb``, ``cal_fce``, the RAM and reset wrappers, and ``cal_pkg``). The instances of one module are merged. A line counts as covered when a line point that spans it was hit, and a branch is every ``if``, ``else`` and ``case`` arm point. A unit passes at 90% of both, and the report lists the largest uncovered blocks of each unit for review. No exclusions are defined.
+* ``tb_fce`` is built first, on all but one core, while the unit testbenches build and run one at a time on the remaining core;
+* each testbench's tests start as soon as it is built, longest first once a run has recorded their times;
+* the instrumented testbenches are compiled at ``-O1``, except ``tb_frag`` at ``-O0``, and the rules of ``dv/sim_opt.mk`` still apply, so the stimulus file of ``tb_fce`` is compiled at ``-O0``.
+
+``tb_frag`` is the exception because its model is one large C++ file, which had not finished compiling after 40 minutes at ``-O1`` on the loaded host, while its tests are short. The parser and rule search benches must stay optimized, as their tests run one to two orders of magnitude longer at ``-O0`` (``parser_unit_seed2`` ran for more than 13 minutes against 3.7 seconds in ``make test``).
+
+The data of a test that passes or is listed in ``dv/known_failures.txt`` is merged. A test that fails otherwise fails the run and its data is left out. Note that a test that ends in ``$stop`` writes no data file, which is the case for every known failure of ``tb_fce``. ``--report-only`` merges the data of the tests recorded so far and reports it, and ``--work`` selects another build folder.
+
+A unit is a group of RTL files (``cal_parser*``, ``cal_hash*``, ``cal_flow_cache`` and ``cal_cache_*``, ``cal_miss_tracker`` and ``cal_tracker_*``, ``cal_rule_search`` and ``cal_search_*``, ``cal_update_*``, ``cal_frag_*``, ``cal_regs``, ``cal_result_arb``, ``cal_fce``, the RAM and reset wrappers, and ``cal_pkg``). The instances of one module are merged. A line counts as covered when a line point that spans it was hit, and a branch is every ``if``, ``else``, ``case`` and conditional operator arm. A unit passes at 90% of both. The report lists the five largest uncovered blocks of each unit, and ``build/coverage/uncovered.txt`` every uncovered block and branch. An exclusion is a ``file:lines`` entry in ``dv/cover_unreachable.txt`` with its reason, and the report prints it as EXCLUDED. Each cover point is printed on its own line with its count from the merged file, as HIT, MISS or UNREACHABLE.
 
 Coverage results
 ~~~~~~~~~~~~~~~~
 
-A full run of ``make coverage`` has not completed yet. On the shared host, verilating and compiling the instrumented ``tb_fce`` took more than 40 minutes on its own, and the instrumented ``tb_cache`` 54 minutes at ``-Os``. A run with the compile at ``-O1`` was started for the top-level tests and had not finished its build when these notes were written. The full regression under coverage is therefore far too slow to run beside ``make test`` in CI on such a host.
+These figures come from one run of ``make coverage`` (``COVERAGE_JOBS=3``) on a host shared with seven other builds, load average about 20 on 8 cores. It took 2,742 seconds, builds included, after ``tb_fce`` had been built in an earlier run of the same target (2,032 seconds on two cores). The report merges the data of 87 tests. The run was not one complete regression:
 
-The cache unit tests (the thirteen ``cache_*`` lines of ``dv/tests.list``) were run with the instrumented ``tb_cache`` and their data merged and reported by the same script. They took 144 seconds on three cores and gave the figures below. The only uncovered block is ``rtl/cal_flow_cache.sv`` lines 430 to 431.
+* the seven tests ``parser_unit_*`` and ``search_capacity_*`` were stopped, because that run built the unit benches at ``-O0`` and they would have taken hours. The script now builds them at ``-O1``. The seven tests were then run with ``--work build/coverage_units`` in 992 seconds, builds included (``parser_unit_*`` 26 to 59 seconds, ``search_capacity_*`` 41 to 49 seconds), and passed, and their data is merged into the figures below;
+* ``fce_frag_dense``, ``fce_frag_miss_timeout`` and ``fce_frag_tunnel`` failed as listed in ``dv/known_failures.txt`` and wrote no data;
+* the run used the cover module from before its per-value points became covergroup bins, so the exception code, profile with RSS field and profile with frame kind points were counted as one point each and each of these three points was hit, which does not show that every value was.
+
+Every other test passed with all checkers bound, the new ones included.
 
 .. list-table::
    :header-rows: 1
@@ -715,17 +742,55 @@ The cache unit tests (the thirteen ``cache_*`` lines of ``dv/tests.list``) were 
    * - Unit
      - Lines
      - Branches
+   * - parser
+     - 100% (233 of 233)
+     - 100% (121 of 121)
+   * - hash
+     - 100% (59 of 59)
+     - 100% (49 of 49)
    * - flow cache
-     - 99.0% (194 of 196)
-     - 97.9% (232 of 237)
+     - 100% (196 of 196)
+     - 99.2% (235 of 237)
+   * - miss tracker
+     - 100% (93 of 93)
+     - 100% (89 of 89)
+   * - rule search
+     - 100% (223 of 223)
+     - 100% (135 of 135)
+   * - update controller
+     - 96.7% (207 of 214)
+     - 96.4% (185 of 192)
+   * - fragment table
+     - 100% (163 of 163)
+     - 98.5% (201 of 204)
+   * - registers
+     - 100% (83 of 83)
+     - 100% (75 of 75)
    * - result arbiter
-     - 100% (20 of 20)
-     - 100% (27 of 27)
-   * - RAM and reset wrappers
+     - 100% (33 of 33)
+     - 100% (32 of 32)
+   * - top level
      - 100% (14 of 14)
-     - 100% (6 of 6)
+     - no branches
+   * - RAM and reset wrappers
+     - 100% (33 of 33)
+     - 100% (22 of 22)
 
-The cover points need ``tb_fce`` and have not been read from a data file yet.
+Three constant functions are excluded in ``dv/cover_unreachable.txt``, because they run only at elaboration: ``pick_macro`` in ``cal_sram_sp`` and ``cal_regfile``, and ``hash_taps`` in ``cal_search_hash``.
+
+The remaining gaps are these:
+
+* ``cal_update_reloc`` lines 55 to 61 are the arms of the ``case`` in the function ``read_schedule``. The function's entry was hit 34 times and relocations with one and two moves were covered, so the arms did run. We take this as a limit of Verilator's counting for a ``case`` inside a function and not as a test gap.
+* Five ``else`` arms are the saturation of wait counters: ``fill_wait_q`` in ``cal_cache_maint``, ``wait_q`` in ``cal_cache_scrub``, and ``sweep_wait_q``, ``wb_wait_q`` and ``release_wait_q`` in ``cal_frag_table``. A wait that reaches its force age raises a forced slot, which serves it long before the counter reaches all ones.
+
+Four cover points of ``cal_fce_cover`` were not hit. Each can be reached and needs a test:
+
+* ``command_table_full``, an insert refused with ``STATUS_TABLE_FULL``;
+* ``forced_fill_slot``, a fill that waits ``MAINT_FORCE_AGE`` cycles for a free slot;
+* ``parked_series_timeout_in_tracker`` (corner case 4), which ``fce_frag_miss_timeout`` is written for, but that test fails and writes no data;
+* ``result_held_across_update``, ``res_ready`` held low from before the scrub starts until the update commits.
+
+All other cover points were hit, including the other three corner cases (``stale_fill_dropped_insert`` 21 times, ``set_all_ways_pending`` 4,622 times, ``deleted_index_reused_in_scrub`` 756 times), ``forced_fragment_slot`` (4), ``tracker_full``, ``merge_pool_full``, ``forced_install_slot`` and ``apb_first_cycle_after_reset`` (37).
 
 Status
 ------

@@ -2,9 +2,13 @@
 
 import argparse
 import concurrent.futures
+import json
+import os
 import re
+import signal
 import subprocess
 import sys
+import threading
 import time
 from collections import defaultdict
 from pathlib import Path
@@ -15,11 +19,20 @@ import run_tests  # noqa: E402
 ROOT = run_tests.ROOT
 WORK = ROOT / "build" / "coverage"
 TARGET = 90.0
-# The instrumented top level takes far too long to compile at the default -Os, so coverage
-# builds use -O1 and the slow paths -O0.
 SIM_FLAGS = ["--binary", "--timing", "--assert", "-Wno-fatal", "--x-assign", "unique",
-             "--x-initial", "unique", "--coverage-line", "--coverage-user",
-             "-MAKEFLAGS", "OPT_FAST=-O1 OPT_SLOW=-O0 OPT_GLOBAL=-O1"]
+             "--x-initial", "unique", "--coverage-line", "--coverage-user"]
+
+# Instrumented benches are compiled at -O1, which gcc finishes far sooner than -Os. tb_frag
+# is compiled at -O0, because its model is one large file that takes most of an hour at -O1
+# and its tests are short. The parser bench must not be, as its tests then run a hundred times
+# longer. The testbench rules of dv/sim_opt.mk are kept, because a command-line OPT_FAST would
+# override them and put the top-level stimulus file back at full optimization.
+OPT_MAKEFILE = """include {sim_opt}
+OPT_FAST = {level}
+OPT_GLOBAL = -O1
+"""
+UNOPTIMIZED_BENCHES = {"tb_frag"}
+TOP_BENCH = "tb_fce"
 
 # Functional cover points are added to the benches that hold the engine.
 COVER_SOURCES = {"tb_fce": ["dv/sva/cal_fce_cover.sv"]}
@@ -58,11 +71,16 @@ def build(tb, jobs, toggle, log_dir):
     flags = SIM_FLAGS + (["--coverage-toggle"] if toggle else [])
     mdir = WORK / "sim" / tb
     mdir.mkdir(parents=True, exist_ok=True)
-    command = (["verilator"] + flags + ["-j", str(jobs), "-f", f"dv/{tb}.f"] + extra
+    (mdir / "sim").unlink(missing_ok=True)
+    options = WORK / ("opt_O0.mk" if tb in UNOPTIMIZED_BENCHES else "opt.mk")
+    command = (["verilator"] + flags + ["-j", str(jobs), "-MAKEFLAGS", f"-f {options}",
+                                        "-f", f"dv/{tb}.f"] + extra
                + ["--Mdir", str(mdir), "-o", "sim"])
     log = log_dir / ("build-" + tb.replace("/", "-") + ".log")
+    start = time.monotonic()
     with log.open("w") as handle:
         status = subprocess.run(command, cwd=ROOT, stdout=handle, stderr=subprocess.STDOUT)
+    print(f"BUILD {tb} {time.monotonic() - start:.0f} s", flush=True)
     if status.returncode != 0:
         return f"build failed, see {log.relative_to(ROOT)}"
     return None
@@ -70,24 +88,32 @@ def build(tb, jobs, toggle, log_dir):
 
 def run(test, timeout, log_dir):
     name, tb, plusargs = test[0], test[1], test[2:]
+    data = WORK / "data" / f"{name}.dat"
+    data.unlink(missing_ok=True)
     arguments = [str(WORK / "sim" / tb / "sim"), "+verilator+rand+reset+2",
-                 f"+verilator+coverage+file+{WORK / 'data' / (name + '.dat')}"]
+                 f"+verilator+coverage+file+{data}"]
     if not any(arg.startswith("+verilator+seed+") for arg in plusargs):
         arguments.append("+verilator+seed+1")
     arguments += plusargs
     log = log_dir / f"{name}.log"
     start = time.monotonic()
     with log.open("w") as handle:
+        handle.write(" ".join(arguments) + "\n")
+        handle.flush()
+        process = subprocess.Popen(arguments, cwd=ROOT, stdout=handle, stderr=subprocess.STDOUT,
+                                   start_new_session=True)
         try:
-            code = subprocess.run(arguments, cwd=ROOT, stdout=handle, stderr=subprocess.STDOUT,
-                                  timeout=timeout).returncode
+            code = process.wait(timeout=timeout)
         except subprocess.TimeoutExpired:
-            return False, f"timeout after {timeout} s"
+            os.killpg(process.pid, signal.SIGKILL)
+            process.wait()
+            return False, f"timeout after {timeout:.0f} s, log {log.relative_to(ROOT)}"
+    elapsed = time.monotonic() - start
     text = log.read_text(errors="replace")
     match = run_tests.RESULT_PASS.search(text)
     if code != 0 or run_tests.ERROR_LINE.search(text) or not match or int(match.group(1)) == 0:
         return False, f"failed, log {log.relative_to(ROOT)}"
-    return True, f"{time.monotonic() - start:.1f} s"
+    return True, f"{elapsed:.1f} s"
 
 
 # DATA FILE
@@ -120,7 +146,16 @@ def percent(hit, total):
     return 100.0 * hit / total if total else 100.0
 
 
+EXCLUSION = re.compile(r"^(rtl/\S+\.sv):(\d+(?:-\d+)?)$")
+
+
 def report(points, unreachable, out):
+    # Entries of the form file:lines in the unreachable list exclude RTL lines.
+    excluded = defaultdict(set)
+    for name, reason in unreachable.items():
+        match = EXCLUSION.match(name)
+        if match:
+            excluded[match.group(1)] |= span_lines(match.group(2))
     # Instances of one module are merged, a point counts as hit in any of them.
     lines = defaultdict(lambda: defaultdict(int))
     branches = defaultdict(lambda: defaultdict(int))
@@ -129,14 +164,24 @@ def report(points, unreachable, out):
     for fields, count in points.values():
         kind = fields.get("t")
         path = fields.get("f", "")
-        if kind in ("user", "covergroup"):
+        # A cover property is named by its module and label and a covergroup bin by its
+        # path in the group, so a point counts as hit in any instance and any bench.
+        page = fields.get("page", "")
+        if kind == "covergroup" or page.startswith("v_covergroup"):
             name = fields.get("h", "")
+            bins[name] = bins.get(name, 0) + count
+            continue
+        if kind == "user" or page.startswith("v_user"):
+            name = page.partition("/")[2] + "." + fields.get("o", "")
             bins[name] = bins.get(name, 0) + count
             continue
         unit = unit_of(path)
         if unit is None:
             continue
         spans = span_lines(fields.get("S", fields.get("l", "")))
+        # A point that lies wholly inside an excluded range of its file is left out.
+        if spans and spans <= excluded.get(path, set()):
+            continue
         if kind == "line":
             for number in spans:
                 lines[unit][(path, number)] += count
@@ -159,41 +204,89 @@ def report(points, unreachable, out):
         print(f"{status} coverage-{unit} lines {line_pct:.1f}% ({line_hit}/{len(lines[unit])})"
               f" branches {branch_pct:.1f}% ({branch_hit}/{len(branches[unit])})", file=out)
 
+    # Every unhit block and branch goes to its own file, the largest blocks to the report.
     print("\nLargest uncovered blocks per unit", file=out)
-    for unit, _ in UNITS:
-        missed = [(len(span_lines(span)), path, span) for (path, span), count
-                  in blocks[unit].items() if count == 0]
-        for size, path, span in sorted(missed, key=lambda item: (-item[0], item[1]))[:5]:
-            print(f"UNCOVERED {unit} {path}:{span} ({size} lines)", file=out)
+    with (WORK / "uncovered.txt").open("w") as listing:
+        for unit, _ in UNITS:
+            missed = sorted(((len(span_lines(span)), path, span) for (path, span), count
+                             in blocks[unit].items() if count == 0),
+                            key=lambda item: (-item[0], item[1]))
+            for rank, (size, path, span) in enumerate(missed):
+                print(f"BLOCK {unit} {path}:{span} ({size} lines)", file=listing)
+                if rank < 5:
+                    print(f"UNCOVERED {unit} {path}:{span} ({size} lines)", file=out)
+            for (path, line, _, kind), count in sorted(branches[unit].items()):
+                if count == 0:
+                    print(f"BRANCH {unit} {path}:{line} {kind}", file=listing)
+
+    print("\nExcluded lines", file=out)
+    for name, reason in sorted(unreachable.items()):
+        if EXCLUSION.match(name):
+            print(f"EXCLUDED {name}: {reason}", file=out)
 
     print("\nCover points", file=out)
     for name in sorted(bins):
-        short = re.sub(r"^.*?u_cal_fce_cover\.", "", name)
         if bins[name]:
-            print(f"HIT {short} {bins[name]}", file=out)
-        elif short in unreachable:
-            print(f"UNREACHABLE {short}: {unreachable[short]}", file=out)
+            print(f"HIT {name} {bins[name]}", file=out)
+        elif name in unreachable:
+            print(f"UNREACHABLE {name}: {unreachable[name]}", file=out)
         else:
             failed = True
-            print(f"MISS {short}", file=out)
-    seen = {re.sub(r"^.*?u_cal_fce_cover\.", "", name) for name in bins}
-    for short in sorted(set(unreachable) - seen):
-        print(f"UNREACHABLE {short}: {unreachable[short]}", file=out)
+            print(f"MISS {name}", file=out)
+    for name in sorted(set(unreachable) - set(bins)):
+        if not EXCLUSION.match(name):
+            print(f"UNREACHABLE {name}: {unreachable[name]}", file=out)
     return failed
+
+
+class Lanes:
+    """Shares the cores between the top-level lane and the unit lane. A lane that is done
+    hands its cores to the other."""
+
+    def __init__(self, top, unit):
+        self.free = {"top": top, "unit": unit}
+        self.done = set()
+        self.condition = threading.Condition()
+
+    def take(self, lane):
+        with self.condition:
+            self.condition.wait_for(lambda: self.free[lane] > 0)
+            self.free[lane] -= 1
+
+    def finish(self, lane):
+        other = "unit" if lane == "top" else "top"
+        with self.condition:
+            self.done.add(lane)
+            self.free[other] += self.free[lane]
+            self.free[lane] = 0
+            self.condition.notify_all()
+
+    def release(self, lane):
+        """Gives a core back to whichever lane is still running."""
+        with self.condition:
+            target = lane if lane not in self.done else ("unit" if lane == "top" else "top")
+            self.free[target] += 1
+            self.condition.notify_all()
 
 
 def main():
     parser = argparse.ArgumentParser(description="Run dv/tests.list with coverage and report it.")
     parser.add_argument("--jobs", type=int, default=3)
-    parser.add_argument("--timeout", type=float, default=900.0)
+    parser.add_argument("--timeout", type=float, default=1800.0)
     parser.add_argument("--filter", default="")
     parser.add_argument("--toggle", action="store_true", help="add toggle coverage")
     parser.add_argument("--report-only", action="store_true", help="merge and report only")
+    parser.add_argument("--work", help="build and data folder, build/coverage if not given")
     options = parser.parse_args()
+    global WORK
+    if options.work:
+        WORK = Path(options.work).resolve()
 
     log_dir = WORK / "log"
     data_dir = WORK / "data"
     merged = WORK / "merged.dat"
+    durations_path = WORK / "durations.json"
+    outcome_path = WORK / "outcomes.txt"
     start = time.monotonic()
     ok = True
     if not options.report_only:
@@ -201,25 +294,81 @@ def main():
         data_dir.mkdir(parents=True, exist_ok=True)
         for stale in data_dir.glob("*.dat"):
             stale.unlink()
+        merged.unlink(missing_ok=True)
+        outcome_path.unlink(missing_ok=True)
+        for name, level in (("opt.mk", "-O1"), ("opt_O0.mk", "-O0")):
+            (WORK / name).write_text(OPT_MAKEFILE.format(sim_opt=ROOT / "dv" / "sim_opt.mk",
+                                                         level=level))
         tests = run_tests.read_table(ROOT / "dv" / "tests.list", 2)
         if options.filter:
             tests = [test for test in tests if re.search(options.filter, test[0])]
         known = {row[0] for row in run_tests.read_table(ROOT / "dv" / "known_failures.txt", 1)}
+        durations = json.loads(durations_path.read_text()) if durations_path.exists() else {}
 
-        # Benches are built one at a time, each with every job.
+        # The top level builds and runs on all cores but one, while the unit benches build and
+        # run one at a time on the last core. Tests start longest first once a run has
+        # recorded their times, and a lane that is done hands its cores to the other.
         benches = sorted({test[1] for test in tests})
-        errors = {tb: build(tb, options.jobs, options.toggle, log_dir) for tb in benches}
-        build_time = time.monotonic() - start
-        print(f"MEASURE coverage_build_seconds {build_time:.0f}")
+        top_cores = max(1, options.jobs - 1) if TOP_BENCH in benches else 0
+        lanes = Lanes(top_cores, options.jobs - top_cores)
+        outcomes = {}
+        lock = threading.Lock()
 
-        def execute(test):
-            if errors[test[1]]:
-                return False, errors[test[1]]
-            return run(test, options.timeout, log_dir)
+        def lane_of(tb):
+            return "top" if tb == TOP_BENCH else "unit"
 
-        with concurrent.futures.ThreadPoolExecutor(max_workers=options.jobs) as pool:
-            outcomes = list(pool.map(execute, tests))
-        for test, (passed, detail) in zip(tests, outcomes):
+        def ordered(tb):
+            return sorted((test for test in tests if test[1] == tb),
+                          key=lambda test: -durations.get(test[0], 0.0))
+
+        def run_one(test, error):
+            lane = lane_of(test[1])
+            if error:
+                result = (False, error)
+            else:
+                lanes.take(lane)
+                try:
+                    result = run(test, options.timeout, log_dir)
+                finally:
+                    lanes.release(lane)
+            status = "PASS" if result[0] else ("KNOWN" if test[0] in known else "FAIL")
+            with lock:
+                outcomes[test[0]] = result
+                with outcome_path.open("a") as handle:
+                    handle.write(f"{test[0]} {status}\n")
+            print(f"{'DONE' if result[0] else 'FAILED'} {test[0]} {result[1]}", flush=True)
+
+        def top_lane(pool):
+            if not top_cores:
+                return
+            error = build(TOP_BENCH, options.jobs, options.toggle, log_dir)
+            for future in [pool.submit(run_one, test, error) for test in ordered(TOP_BENCH)]:
+                future.result()
+            lanes.finish("top")
+
+        def unit_lane():
+            for tb in benches:
+                if tb == TOP_BENCH:
+                    continue
+                lanes.take("unit")
+                try:
+                    error = build(tb, 1, options.toggle, log_dir)
+                finally:
+                    lanes.release("unit")
+                for test in ordered(tb):
+                    run_one(test, error)
+            lanes.finish("unit")
+
+        with concurrent.futures.ThreadPoolExecutor(max_workers=options.jobs + 2) as pool:
+            futures = [pool.submit(unit_lane), pool.submit(top_lane, pool)]
+            for future in futures:
+                future.result()
+
+        for test in tests:
+            passed, detail = outcomes[test[0]]
+            match = re.match(r"([0-9.]+) s$", detail)
+            if match:
+                durations[test[0]] = float(match.group(1))
             if passed:
                 print(f"PASS {test[0]} {detail}")
             elif test[0] in known:
@@ -227,14 +376,22 @@ def main():
             else:
                 ok = False
                 print(f"FAIL {test[0]} {detail}")
-        print(f"MEASURE coverage_run_seconds {time.monotonic() - start - build_time:.0f}")
+        durations_path.write_text(json.dumps(durations, indent=1))
+        print(f"MEASURE coverage_run_seconds {time.monotonic() - start:.0f}")
 
-        inputs = sorted(str(path) for path in data_dir.glob("*.dat"))
-        if not inputs:
-            print("FAIL coverage, no coverage data written")
-            return 1
-        subprocess.run(["verilator_coverage", "--write", str(merged)] + inputs, check=True,
-                       cwd=ROOT, stdout=subprocess.DEVNULL)
+    # A known failure still drives the design, so its data is kept. An unexpected failure is
+    # left out. With --report-only the tests recorded so far are merged.
+    statuses = dict(line.split() for line in outcome_path.read_text().splitlines()
+                    if line.strip()) if outcome_path.exists() else {}
+    inputs = [str(data_dir / f"{name}.dat") for name, status in sorted(statuses.items())
+              if status in ("PASS", "KNOWN") and (data_dir / f"{name}.dat").exists()]
+    ok = ok and "FAIL" not in statuses.values()
+    if not inputs:
+        print("FAIL coverage, no coverage data written")
+        return 1
+    print(f"MEASURE coverage_tests_merged {len(inputs)}")
+    subprocess.run(["verilator_coverage", "--write", str(merged)] + inputs, check=True,
+                   cwd=ROOT, stdout=subprocess.DEVNULL)
 
     if not merged.exists():
         print(f"FAIL coverage, {merged.relative_to(ROOT)} is missing")
