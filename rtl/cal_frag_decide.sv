@@ -8,14 +8,18 @@ module cal_frag_decide
     input logic [15:0] cfg_frag_timeout,
     input logic pipe_hold,
     input logic [FRAG_TICK_WIDTH-1:0] tick,
+    input logic [FRAG_TICK_WIDTH-1:0] tick_next,
     // from S8
     input logic view_valid_s8,
     input cal_frag_header_t view_header_s8,
     input cal_frag_view_t view_s8,
+    input cal_frag_ticks_t view_created_s8,  // before the patch at D
     // the cache decides its head this cycle
     input logic cache_frag_pop_d,
     // entry flops of the head set
     output logic [FRAG_SET_WIDTH-1:0] decide_set_d,
+    output logic decide_head_load,
+    output logic [FRAG_SET_WIDTH-1:0] decide_load_set,  // set of the header that loads next
     input logic [FRAG_WAYS-1:0] table_head_valid,
     input logic [FRAG_WAYS-1:0] table_head_known,
     input logic [FRAG_WAYS-1:0] park_set_parked,
@@ -57,7 +61,10 @@ module cal_frag_decide
   // Head and skid follow the flow cache FIFO load rules exactly, so the head here is always
   // the header at the head of the cache FIFO.
   logic             head_valid_q;
+  // The payload length reaches D only as the registered range end
+  // verilator lint_off UNUSEDSIGNAL
   cal_frag_header_t head_q;
+  // verilator lint_on UNUSEDSIGNAL
   cal_frag_view_t   head_view_q;
   logic             skid_valid_q;
   cal_frag_header_t skid_q;
@@ -112,6 +119,45 @@ module cal_frag_decide
   end
 
   assign decide_valid_stages = {head_valid_q, skid_valid_q};
+  assign decide_head_load = head_load;
+  assign decide_load_set = skid_valid_q ? skid_q.set : view_header_s8.set;
+
+  // HEAD RANGE AND AGES
+  // The range end and the age of each way are registered with the head, so that D starts its
+  // checks from flops. An age follows the tick while the head waits. A way that D allocates in
+  // the load cycle is patched into the loading view, and its age restarts.
+  logic            [FRAG_OFFSET_WIDTH-1:0] load_offset;
+  logic            [   FRAG_LEN_WIDTH-1:0] load_length;
+  logic            [  FRAG_BYTE_WIDTH-1:0] head_stop_q;
+  cal_frag_ticks_t                         head_age_q;
+  cal_frag_ticks_t                         load_created;
+  cal_frag_ticks_t                         age_next;
+  logic            [  FRAG_TICK_WIDTH-1:0] fresh_age;
+
+  assign load_offset = skid_valid_q ? skid_q.offset : view_header_s8.offset;
+  assign load_length = skid_valid_q ? skid_q.payload_len : view_header_s8.payload_len;
+  assign load_created = skid_valid_q ? skid_view_q.created : view_created_s8;
+  assign fresh_age = tick_next - tick;
+
+  always_comb begin
+    for (int unsigned index = 0; index < FRAG_WAYS; index++) begin
+      if (!head_load) begin
+        age_next[index] = tick_next - head_view_q.created[index];
+      end else if (decide_update_d.valid && (decide_update_d.set == decide_load_set)
+          && (decide_update_d.way == FRAG_WAY_WIDTH'(index))) begin
+        age_next[index] = fresh_age;
+      end else begin
+        age_next[index] = tick_next - load_created[index];
+      end
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    head_age_q <= age_next;
+    if (head_load) begin
+      head_stop_q <= FRAG_BYTE_WIDTH'({load_offset, 3'b000}) + FRAG_BYTE_WIDTH'(load_length);
+    end
+  end
 
   // HEAD STATE
   // The state RAM is read for the header that may enter the head next, so its state is there
@@ -153,7 +199,15 @@ module cal_frag_decide
   logic            [ FRAG_WAY_WIDTH-1:0] free_way;
   logic            [ FRAG_WAY_WIDTH-1:0] way;
   logic            [ FRAG_GEN_WIDTH-1:0] gen_new;
-  cal_frag_state_t                       base_state;
+  logic                                  seen_overlap;
+  logic                                  seen_full;
+  logic                                  seen_complete;
+  cal_frag_state_t                       seen_state;
+  logic                                  new_overlap;
+  logic                                  new_full;
+  logic                                  new_complete;
+  cal_frag_state_t                       new_state;
+  logic                                  first_refused;
   logic            [FRAG_BYTE_WIDTH-1:0] range_start;
   logic            [FRAG_BYTE_WIDTH-1:0] range_stop;
   logic                                  ranges_overlap;
@@ -176,8 +230,8 @@ module cal_frag_decide
 
   always_comb begin
     for (int unsigned index = 0; index < FRAG_WAYS; index++) begin
-      way_expired[index] = table_head_valid[index] &&
-          frag_expired(tick, head_view_q.created[index], cfg_frag_timeout);
+      way_expired[index] = table_head_valid[index]
+          && (head_age_q[index] > FRAG_TICK_WIDTH'(cfg_frag_timeout));
       way_live[index] = table_head_valid[index] && !way_expired[index];
     end
   end
@@ -200,25 +254,43 @@ module cal_frag_decide
   assign set_full = !hit && !any_free;
 
   // RANGES
-  assign base_state = hit ? head_state : '0;
+  // The ranges are checked against the stored state and against an empty one at once, and the
+  // series hit only picks the outcome, to keep the way checks off the range compare path.
   assign range_start = FRAG_BYTE_WIDTH'({head_q.offset, 3'b000});
-  assign range_stop = range_start + FRAG_BYTE_WIDTH'(head_q.payload_len);
+  assign range_stop = head_stop_q;
 
-  cal_frag_ranges u_ranges (
-      .state_in       (base_state),
+  cal_frag_ranges u_ranges_seen (
+      .state_in       (head_state),
       .start          (range_start),
       .stop           (range_stop),
       .last           (!head_q.more_fragments),
-      .ranges_overlap (ranges_overlap),
-      .ranges_full    (ranges_full),
-      .state_out      (state_new),
-      .ranges_complete(ranges_complete)
+      .ranges_overlap (seen_overlap),
+      .ranges_full    (seen_full),
+      .state_out      (seen_state),
+      .ranges_complete(seen_complete)
   );
+
+  cal_frag_ranges u_ranges_new (
+      .state_in       ('0),
+      .start          (range_start),
+      .stop           (range_stop),
+      .last           (!head_q.more_fragments),
+      .ranges_overlap (new_overlap),
+      .ranges_full    (new_full),
+      .state_out      (new_state),
+      .ranges_complete(new_complete)
+  );
+
+  assign ranges_overlap = hit ? seen_overlap : new_overlap;
+  assign ranges_full = hit ? seen_full : new_full;
+  assign state_new = hit ? seen_state : new_state;
+  assign ranges_complete = hit ? seen_complete : new_complete;
 
   // OUTCOME
   // A fragment that draws a table exception changes no series. A fragment refused for a full
   // park pool changes nothing either, because its bytes are lost.
-  assign accept = !set_full && !ranges_overlap && !ranges_full;
+  assign first_refused = set_full || ranges_overlap || ranges_full;
+  assign accept = !first_refused;
   assign direct = accept && !head_q.is_first && hit && table_head_known[way]
       && !park_set_parked[way];
   assign park = accept && !head_q.is_first && !direct && !park_full;
@@ -238,9 +310,10 @@ module cal_frag_decide
     end
   end
 
-  assign frag_cache_bypass_d = lookup && (!head_q.is_first
-      || (first_clean && (table_exception != EXC_NONE)));
-  assign frag_cache_tag_valid_d = lookup && first_clean && commit;
+  // A first fragment can draw only the set and range exceptions, so its bypass and tag skip
+  // the park checks.
+  assign frag_cache_bypass_d = lookup && (!head_q.is_first || (first_clean && first_refused));
+  assign frag_cache_tag_valid_d = lookup && first_clean && !first_refused;
   assign frag_cache_tag_d.index = {head_q.set, way};
   assign frag_cache_tag_d.gen = gen_new;
 

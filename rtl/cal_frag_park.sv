@@ -58,7 +58,16 @@ module cal_frag_park
   logic [FRAG_PARK_SLOTS-1:0] slot_live;
   logic [FRAG_PARK_SLOTS-1:0] slot_tail;
   logic [FRAG_PARK_SLOTS-1:0] candidate;
-  logic [FRAG_PARK_SLOTS-1:0] eligible;
+  logic any_candidate;
+  logic any_dead;
+  logic any_live;
+  logic [FRAG_SLOT_WIDTH-1:0] candidate_slot;
+  logic [FRAG_SLOT_WIDTH-1:0] dead_slot;
+  logic candidate_reads;
+  logic pick_dead;
+  logic pick_has_next;
+  logic [FRAG_SLOT_WIDTH-1:0] pick_next;
+  logic [HANDLE_WIDTH-1:0] pick_handle;
   logic tail_found;
   logic [FRAG_SLOT_WIDTH-1:0] tail_slot;
   logic [FRAG_SLOT_WIDTH-1:0] free_slot;
@@ -118,26 +127,46 @@ module cal_frag_park
     for (int unsigned slot = 0; slot < FRAG_PARK_SLOTS; slot++) begin
       candidate[slot] = slot_q[slot].valid && slot_q[slot].head && !slot_q[slot].picked
           && (slot_q[slot].dead || table_result_known[entry_q[slot]]);
-      eligible[slot] = candidate[slot] && (slot_q[slot].dead || release_port_free);
     end
   end
 
+  // The lowest candidate and the lowest dead candidate are both found from flops, and the
+  // free port only chooses between them. The RAM address is that of the lowest candidate,
+  // because only it reads, and so it does not wait for the port arbitration.
   always_comb begin
-    park_release_wants = 1'b0;
-    pick_slot          = '0;
+    any_candidate  = 1'b0;
+    any_dead       = 1'b0;
+    any_live       = 1'b0;
+    candidate_slot = '0;
+    dead_slot      = '0;
     for (int slot = FRAG_PARK_SLOTS - 1; slot >= 0; slot--) begin
-      if (candidate[slot] && !slot_q[slot].dead) begin
-        park_release_wants = out_space;
+      if (candidate[slot]) begin
+        any_candidate  = 1'b1;
+        candidate_slot = FRAG_SLOT_WIDTH'(slot);
       end
-      if (eligible[slot]) begin
-        pick_slot = FRAG_SLOT_WIDTH'(slot);
+      if (candidate[slot] && slot_q[slot].dead) begin
+        any_dead  = 1'b1;
+        dead_slot = FRAG_SLOT_WIDTH'(slot);
+      end
+      if (candidate[slot] && !slot_q[slot].dead) begin
+        any_live = 1'b1;
       end
     end
   end
 
-  assign pick = out_space && (eligible != '0);
-  assign park_result_read = pick && !slot_q[pick_slot].dead;
-  assign park_result_index = entry_q[pick_slot];
+  assign candidate_reads = any_candidate && !slot_q[candidate_slot].dead;
+  assign park_release_wants = any_live && out_space;
+
+  assign pick = out_space && (release_port_free ? any_candidate : any_dead);
+  assign pick_slot = release_port_free ? candidate_slot : dead_slot;
+  assign park_result_read = out_space && release_port_free && candidate_reads;
+  assign park_result_index = entry_q[candidate_slot];
+
+  assign pick_dead = release_port_free ? slot_q[candidate_slot].dead : 1'b1;
+  assign pick_has_next = release_port_free ? slot_q[candidate_slot].has_next
+      : slot_q[dead_slot].has_next;
+  assign pick_next = release_port_free ? next_q[candidate_slot] : next_q[dead_slot];
+  assign pick_handle = release_port_free ? handle_q[candidate_slot] : handle_q[dead_slot];
 
   // SLOTS
   assign fire_slot = out_q[0].slot;
@@ -169,8 +198,8 @@ module cal_frag_park
       end
       if (pick) begin
         slot_q[pick_slot].picked <= 1'b1;
-        if (slot_q[pick_slot].has_next) begin
-          slot_q[next_q[pick_slot]].head <= 1'b1;
+        if (pick_has_next) begin
+          slot_q[pick_next].head <= 1'b1;
         end
       end
       if (out_fire) begin
@@ -223,9 +252,9 @@ module cal_frag_park
 
   always_ff @(posedge clk) begin
     if (pick) begin
-      stage_timeout_q <= slot_q[pick_slot].dead;
+      stage_timeout_q <= pick_dead;
       stage_slot_q    <= pick_slot;
-      stage_handle_q  <= handle_q[pick_slot];
+      stage_handle_q  <= pick_handle;
     end
   end
 

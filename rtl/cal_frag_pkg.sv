@@ -83,6 +83,9 @@ package cal_frag_pkg;
     logic [FRAG_WAYS-1:0][FRAG_TICK_WIDTH-1:0] created;
   } cal_frag_view_t;
 
+  // Creation tick or age of each way of a set
+  typedef logic [FRAG_WAYS-1:0][FRAG_TICK_WIDTH-1:0] cal_frag_ticks_t;
+
   // An allocation decided at D, applied to younger views
   typedef struct packed {
     logic                       valid;

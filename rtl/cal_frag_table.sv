@@ -42,9 +42,11 @@ module cal_frag_table
   // TICKS
   logic [               15:0] prescale_q;
   logic [FRAG_TICK_WIDTH-1:0] tick_q;
+  logic [FRAG_TICK_WIDTH-1:0] tick_next;
   logic                       tick_step;
 
   assign tick_step = prescale_q >= cfg.frag_prescale;
+  assign tick_next = tick_step ? tick_q + 1'b1 : tick_q;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -53,7 +55,7 @@ module cal_frag_table
     end else begin
       prescale_q <= tick_step ? '0 : prescale_q + 1'b1;
       if (tick_step) begin
-        tick_q <= tick_q + 1'b1;
+        tick_q <= tick_next;
       end
     end
   end
@@ -65,11 +67,14 @@ module cal_frag_table
   logic                                    view_valid_s8;
   cal_frag_header_t                        view_header_s8;
   cal_frag_view_t                          view_s8;
+  cal_frag_ticks_t                         view_created_s8;
   cal_frag_entry_t  [       FRAG_WAYS-1:0] banks_entry;
   cal_frag_state_t                         banks_state;
   logic                                    state_read;
   logic             [FRAG_INDEX_WIDTH-1:0] state_read_entry;
   logic             [  FRAG_SET_WIDTH-1:0] decide_set_d;
+  logic                                    decide_head_load;
+  logic             [  FRAG_SET_WIDTH-1:0] decide_load_set;
   cal_frag_update_t                        decide_update_d;
   cal_frag_name_t                          decide_name_d;
   cal_frag_entry_t                         decide_entry_word_d;
@@ -108,13 +113,11 @@ module cal_frag_table
   logic             [    FRAG_ENTRIES-1:0] known_q;
   logic             [    FRAG_ENTRIES-1:0] complete_q;
   logic             [       FRAG_WAYS-1:0] view_set_valid;
-  logic             [       FRAG_WAYS-1:0] head_set_valid;
-  logic             [       FRAG_WAYS-1:0] head_set_known;
+  logic             [       FRAG_WAYS-1:0] head_set_valid_q;
+  logic             [       FRAG_WAYS-1:0] head_set_known_q;
 
   for (genvar way = 0; way < FRAG_WAYS; way++) begin : g_set_flops
     assign view_set_valid[way] = valid_q[{view_set_s8, FRAG_WAY_WIDTH'(way)}];
-    assign head_set_valid[way] = valid_q[{decide_set_d, FRAG_WAY_WIDTH'(way)}];
-    assign head_set_known[way] = known_q[{decide_set_d, FRAG_WAY_WIDTH'(way)}];
   end
 
   // SUBUNITS
@@ -135,7 +138,8 @@ module cal_frag_table
       .view_set_s8       (view_set_s8),
       .view_valid_s8     (view_valid_s8),
       .view_header_s8    (view_header_s8),
-      .view_s8           (view_s8)
+      .view_s8           (view_s8),
+      .view_created_s8   (view_created_s8)
   );
 
   // SWEEP
@@ -242,13 +246,17 @@ module cal_frag_table
       .cfg_frag_timeout      (cfg.frag_timeout),
       .pipe_hold             (pipe_hold),
       .tick                  (tick_q),
+      .tick_next             (tick_next),
       .view_valid_s8         (view_valid_s8),
       .view_header_s8        (view_header_s8),
       .view_s8               (view_s8),
+      .view_created_s8       (view_created_s8),
       .cache_frag_pop_d      (cache_frag_pop_d),
       .decide_set_d          (decide_set_d),
-      .table_head_valid      (head_set_valid),
-      .table_head_known      (head_set_known),
+      .decide_head_load      (decide_head_load),
+      .decide_load_set       (decide_load_set),
+      .table_head_valid      (head_set_valid_q),
+      .table_head_known      (head_set_known_q),
       .park_set_parked       (park_set_parked),
       .park_full             (park_full),
       .state_read            (state_read),
@@ -501,6 +509,64 @@ module cal_frag_table
         known_q[decide_entry_d]    <= decide_known_d;
         complete_q[decide_entry_d] <= decide_complete_d;
       end
+    end
+  end
+
+  // HEAD SET FLOPS
+  // D reads the valid and known bits of its set from flops of its own, so that the set select
+  // stays off its path to the flow cache. They are loaded with the bits of the set that enters D
+  // next, or of the set that stays, as they will be after this cycle, and so follow every
+  // update of the entry flops above.
+  logic [                 1:0][FRAG_SET_WIDTH-1:0] next_set;
+  logic [                 1:0][     FRAG_WAYS-1:0] next_valid_before;
+  logic [                 1:0][     FRAG_WAYS-1:0] next_known_before;
+  logic [                 1:0][     FRAG_WAYS-1:0] next_valid;
+  logic [                 1:0][     FRAG_WAYS-1:0] next_known;
+  logic [FRAG_INDEX_WIDTH-1:0]                     next_entry;
+  logic                                            next_alloc;
+  logic                                            next_cleared;
+
+  assign next_set[0] = decide_set_d;
+  assign next_set[1] = decide_load_set;
+  assign next_valid_before[0] = head_set_valid_q;
+  assign next_known_before[0] = head_set_known_q;
+
+  for (genvar way = 0; way < FRAG_WAYS; way++) begin : g_load_flops
+    assign next_valid_before[1][way] = valid_q[{decide_load_set, FRAG_WAY_WIDTH'(way)}];
+    assign next_known_before[1][way] = known_q[{decide_load_set, FRAG_WAY_WIDTH'(way)}];
+  end
+
+  always_comb begin
+    for (int unsigned choice = 0; choice < 2; choice++) begin
+      for (int unsigned way = 0; way < FRAG_WAYS; way++) begin
+        next_entry = {next_set[choice], FRAG_WAY_WIDTH'(way)};
+        next_alloc = decide_update_d.valid && !hash_cache_flush && (decide_entry_d == next_entry);
+        next_cleared = hash_cache_flush
+            || (decide_timeout_d && decide_timeout_ways_d[way] && (decide_set_d == next_set[choice]))
+            || (sweep_expired[way] && (sweep_check_set_q == next_set[choice]))
+            || (decide_free_d && (decide_entry_d == next_entry))
+            || (wb_free && (wb_index == next_entry))
+            || (last_free && (park_last_entry == next_entry));
+        if (next_alloc) begin
+          next_valid[choice][way] = !decide_free_d;
+          next_known[choice][way] = decide_known_d;
+        end else begin
+          next_valid[choice][way] = next_valid_before[choice][way] && !next_cleared;
+          next_known[choice][way] = next_known_before[choice][way]
+              || (wb_write && (wb_index == next_entry))
+              || (decide_known_d && (decide_entry_d == next_entry));
+        end
+      end
+    end
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      head_set_valid_q <= '0;
+      head_set_known_q <= '0;
+    end else begin
+      head_set_valid_q <= decide_head_load ? next_valid[1] : next_valid[0];
+      head_set_known_q <= decide_head_load ? next_known[1] : next_known[0];
     end
   end
 

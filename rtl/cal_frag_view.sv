@@ -25,7 +25,8 @@ module cal_frag_view
     output logic             [FRAG_SET_WIDTH-1:0] view_set_s8,
     output logic                                  view_valid_s8,
     output cal_frag_header_t                      view_header_s8,
-    output cal_frag_view_t                        view_s8
+    output cal_frag_view_t                        view_s8,
+    output cal_frag_ticks_t                       view_created_s8
 );
 
   logic                             stage_enable;
@@ -39,6 +40,7 @@ module cal_frag_view
   cal_frag_view_t                   capture_q;
   cal_frag_view_t                   read_view;
   cal_frag_view_t                   fresh_view;
+  cal_frag_view_t                   held_view;
   logic             [FRAG_WAYS-1:0] way_named;
   logic             [FRAG_WAYS-1:0] way_written;
 
@@ -113,7 +115,7 @@ module cal_frag_view
       way_written[way] = read_alloc_q && (read_update_q.set == view_header_s8.set)
           && (read_update_q.way == FRAG_WAY_WIDTH'(way));
       read_view.created[way] = banks_entry[way].created;
-      read_view.gen[way]     = banks_entry[way].gen;
+      read_view.gen[way] = banks_entry[way].gen;
       if (way_named[way] && table_set_valid[way] && !way_written[way]) begin
         read_view.match = 1'b1;
         read_view.way   = FRAG_WAY_WIDTH'(way);
@@ -125,11 +127,10 @@ module cal_frag_view
 
   // The RAM data is valid only in the cycle after the read, so the view is kept in the
   // capture register while S8 holds, and every allocation at D refreshes it.
+  assign held_view = fresh_q ? fresh_view : capture_q;
+  assign view_created_s8 = held_view.created;
   assign view_s8 = frag_view_patch(
-      fresh_q ? fresh_view : capture_q,
-      view_header_s8.set,
-      decide_name_d == view_header_s8.name,
-      decide_update_d
+      held_view, view_header_s8.set, decide_name_d == view_header_s8.name, decide_update_d
   );
 
   always_ff @(posedge clk) begin

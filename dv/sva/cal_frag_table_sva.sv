@@ -32,7 +32,16 @@ module cal_frag_table_sva
     input logic decide_state_write_d,
     input logic state_fresh,
     input logic state_forward,
-    input logic head_load
+    input logic head_load,
+    input logic head_valid,
+    input logic [FRAG_ENTRIES-1:0] valid_q,
+    input logic [FRAG_ENTRIES-1:0] known_q,
+    input logic [FRAG_SET_WIDTH-1:0] decide_set_d,
+    input logic [FRAG_WAYS-1:0] head_set_valid_q,
+    input logic [FRAG_WAYS-1:0] head_set_known_q,
+    input logic [FRAG_TICK_WIDTH-1:0] tick,
+    input cal_frag_ticks_t head_created,
+    input cal_frag_ticks_t head_age
 );
 
   default clocking @(posedge clk);
@@ -55,6 +64,27 @@ module cal_frag_table_sva
 
   frag_state_forward_cover :
   cover property (state_forward && head_load);
+
+  // HEAD SET FLOPS
+  logic [FRAG_WAYS-1:0] head_set_valid;
+  logic [FRAG_WAYS-1:0] head_set_known;
+  logic [FRAG_WAYS-1:0] head_age_right;
+
+  always_comb begin
+    for (int unsigned way = 0; way < FRAG_WAYS; way++) begin
+      head_set_valid[way] = valid_q[{decide_set_d, FRAG_WAY_WIDTH'(way)}];
+      head_set_known[way] = known_q[{decide_set_d, FRAG_WAY_WIDTH'(way)}];
+      head_age_right[way] = head_age[way] == FRAG_TICK_WIDTH'(tick - head_created[way]);
+    end
+  end
+
+  frag_head_valid_flops :
+  assert property ((head_set_valid_q == head_set_valid) && (head_set_known_q == head_set_known))
+  else $error("%m: head set flops differ from the entry flops of the head set");
+
+  frag_head_age :
+  assert property (head_valid |-> (head_age_right == '1))
+  else $error("%m: registered way age differs from the tick and the creation time");
 
   // WRITE-BACKS
   frag_wb_bound :
@@ -149,5 +179,14 @@ bind cal_frag_table cal_frag_table_sva u_cal_frag_table_sva (
     .decide_state_write_d   (decide_state_write_d),
     .state_fresh            (u_decide.state_fresh_q),
     .state_forward          (u_decide.state_forward),
-    .head_load              (u_decide.head_load)
+    .head_load              (u_decide.head_load),
+    .head_valid             (u_decide.head_valid_q),
+    .valid_q                (valid_q),
+    .known_q                (known_q),
+    .decide_set_d           (decide_set_d),
+    .head_set_valid_q       (head_set_valid_q),
+    .head_set_known_q       (head_set_known_q),
+    .tick                   (tick_q),
+    .head_created           (u_decide.head_view_q.created),
+    .head_age               (u_decide.head_age_q)
 );
