@@ -118,8 +118,13 @@ Fragment table
    * - Entry flops
      - 256 x 3
      - valid, result known, complete
+   * - Head flops
+     - 4 x 19 and 17
+     - valid, result known and age of each way of the head set, end of the head's byte range
 
 We use register files for the key and state words because their write port takes the writes decided at D in the same cycle, so no write waits behind a lookup and no write queue is needed. A lookup reads the four keys of its set from S7, and S8 compares them. The state RAM is read one cycle before a header enters the D head, for the way that S8 or the skid matched, so the state of the head is held in one register only.
+
+D decides from flops. When a header enters the head, the valid and known bits of its set, the age of each way of the set and the end of its byte range are registered with it. The bits and ages are loaded as they will be after the load cycle, so an allocation, free or timeout decided in that cycle is already in them, and the ages count on while the header waits. The ranges are checked against the stored state and against an empty state at once, and the series hit then picks one outcome. A first fragment can draw only the set and range exceptions, so its bypass and write-back tag leave out the park checks. With this the set select, the age subtraction and the series hit stay off the path from the head register through the bypass and the cache's pop into the result RAM, the park pool and the pipeline hold. The park pool finds its lowest candidate and its lowest timed-out candidate from flops and lets the free RAM slot choose between them, so the release address does not wait for the port arbitration either.
 
 A few hazards are closed without queues:
 
