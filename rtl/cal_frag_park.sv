@@ -63,6 +63,16 @@ module cal_frag_park
   logic any_live;
   logic [FRAG_SLOT_WIDTH-1:0] candidate_slot;
   logic [FRAG_SLOT_WIDTH-1:0] dead_slot;
+  logic [FRAG_SLOT_WIDTH-1:0] pick_start_q;  // first slot of the search, after the last pick
+  logic [FRAG_PARK_SLOTS-1:0] above_start;
+  logic [FRAG_PARK_SLOTS-1:0] candidate_live;
+  logic [FRAG_PARK_SLOTS-1:0] candidate_dead;
+  logic [FRAG_SLOT_WIDTH-1:0] lowest_candidate;
+  logic [FRAG_SLOT_WIDTH-1:0] next_candidate;
+  logic next_candidate_found;
+  logic [FRAG_SLOT_WIDTH-1:0] lowest_dead;
+  logic [FRAG_SLOT_WIDTH-1:0] next_dead;
+  logic next_dead_found;
   logic candidate_reads;
   logic pick_dead;
   logic pick_has_next;
@@ -130,27 +140,55 @@ module cal_frag_park
     end
   end
 
-  // The lowest candidate and the lowest dead candidate are both found from flops, and the
-  // free port only chooses between them. The RAM address is that of the lowest candidate,
-  // because only it reads, and so it does not wait for the port arbitration.
+  // The search starts after the last pick and wraps, so that a slot waits for at most one
+  // pick of every other slot under a steady stream of releases. The first candidate and the
+  // first timed-out candidate are both found from flops, and the free read port only chooses
+  // between them. The RAM address is that of the first candidate, because only it reads, and
+  // so it does not wait for the port arbitration.
   always_comb begin
-    any_candidate  = 1'b0;
-    any_dead       = 1'b0;
-    any_live       = 1'b0;
-    candidate_slot = '0;
-    dead_slot      = '0;
+    for (int unsigned slot = 0; slot < FRAG_PARK_SLOTS; slot++) begin
+      above_start[slot] = FRAG_SLOT_WIDTH'(slot) >= pick_start_q;
+      candidate_dead[slot] = candidate[slot] && slot_q[slot].dead;
+      candidate_live[slot] = candidate[slot] && !slot_q[slot].dead;
+    end
+  end
+
+  always_comb begin
+    lowest_candidate     = '0;
+    next_candidate       = '0;
+    next_candidate_found = 1'b0;
+    lowest_dead          = '0;
+    next_dead            = '0;
+    next_dead_found      = 1'b0;
     for (int slot = FRAG_PARK_SLOTS - 1; slot >= 0; slot--) begin
       if (candidate[slot]) begin
-        any_candidate  = 1'b1;
-        candidate_slot = FRAG_SLOT_WIDTH'(slot);
+        lowest_candidate = FRAG_SLOT_WIDTH'(slot);
       end
-      if (candidate[slot] && slot_q[slot].dead) begin
-        any_dead  = 1'b1;
-        dead_slot = FRAG_SLOT_WIDTH'(slot);
+      if (candidate[slot] && above_start[slot]) begin
+        next_candidate       = FRAG_SLOT_WIDTH'(slot);
+        next_candidate_found = 1'b1;
       end
-      if (candidate[slot] && !slot_q[slot].dead) begin
-        any_live = 1'b1;
+      if (candidate_dead[slot]) begin
+        lowest_dead = FRAG_SLOT_WIDTH'(slot);
       end
+      if (candidate_dead[slot] && above_start[slot]) begin
+        next_dead       = FRAG_SLOT_WIDTH'(slot);
+        next_dead_found = 1'b1;
+      end
+    end
+  end
+
+  assign any_candidate = candidate != '0;
+  assign any_dead = candidate_dead != '0;
+  assign any_live = candidate_live != '0;
+  assign candidate_slot = next_candidate_found ? next_candidate : lowest_candidate;
+  assign dead_slot = next_dead_found ? next_dead : lowest_dead;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      pick_start_q <= '0;
+    end else if (pick) begin
+      pick_start_q <= pick_slot + 1'b1;
     end
   end
 

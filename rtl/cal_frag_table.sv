@@ -299,29 +299,41 @@ module cal_frag_table
   logic wb_check_q;  // the read of the head entry returns now
   logic wb_checked_q;  // the head entry holds the generation of the tag
   logic wb_wants;
+  logic wb_read_wants;
   logic wb_grant;
   logic wb_read;
+  logic wb_write_grant;
   logic wb_write;
   logic wb_pop;
   logic wb_alloc_clash;
   logic wb_gen_match;
   logic [FRAG_INDEX_WIDTH-1:0] wb_index;
-  logic decide_port;
-  logic turn_q;  // 1: the release goes first when both want the RAM
+  logic decide_write_clash;
+  logic release_write_clash;
+  logic turn_q;  // 1: the release goes first when both want the read port
   logic release_port_free;
   logic wb_ready_q;
 
-  assign decide_port = decide_read_d || decide_result_write_d;
+  // D has the first claim on both ports. A read of an entry that is written in the same cycle
+  // would return undefined data, so the write-back check and the release wait for a later slot
+  // when D writes their entry, and a write-back waits when its entry is read.
   assign wb_index = wb_q[0].tag.index;
   assign wb_wants = (wb_count_q != '0) && !wb_check_q;
-  assign wb_grant = wb_wants && !decide_port && !(park_release_wants && turn_q);
-  assign release_port_free = !decide_port && !wb_grant;
-  assign wb_read = wb_grant && !wb_checked_q;
+  assign wb_read_wants = wb_wants && !wb_checked_q;
+  assign decide_write_clash = decide_result_write_d && (decide_entry_d == wb_index);
+  assign release_write_clash = decide_result_write_d && (decide_entry_d == park_result_index);
+  assign wb_read = wb_read_wants && !decide_read_d && !decide_write_clash
+      && !(park_release_wants && turn_q);
+  assign wb_write_grant = wb_wants && wb_checked_q && !decide_result_write_d
+      && !(decide_read_d && (decide_entry_d == wb_index))
+      && !(park_result_read && (park_result_index == wb_index));
+  assign wb_grant = wb_read || wb_write_grant;
+  assign release_port_free = !decide_read_d && !wb_read && !release_write_clash;
   assign wb_alloc_clash = decide_update_d.valid && (decide_entry_d == wb_index);
   assign wb_gen_match = (result_rdata.gen == wb_q[0].tag.gen) && valid_q[wb_index]
       && !wb_alloc_clash;
-  assign wb_write = wb_grant && wb_checked_q && valid_q[wb_index];
-  assign wb_pop = (wb_check_q && !wb_gen_match) || (wb_grant && wb_checked_q);
+  assign wb_write = wb_write_grant && valid_q[wb_index];
+  assign wb_pop = (wb_check_q && !wb_gen_match) || wb_write_grant;
 
   assign wb_count_next = wb_count_q + FRAG_WB_COUNT_WIDTH'(arb_frag_wb_valid)
       - FRAG_WB_COUNT_WIDTH'(wb_pop);
@@ -354,7 +366,7 @@ module cal_frag_table
       end else if (release_wait_q != '1) begin
         release_wait_q <= release_wait_q + 1'b1;
       end
-      if (park_release_wants && wb_wants && !decide_port) begin
+      if (park_release_wants && wb_read_wants && !decide_read_d) begin
         turn_q <= !turn_q;
       end
     end
@@ -380,25 +392,31 @@ module cal_frag_table
   assign frag_arb_wb_ready = wb_ready_q;
 
   // RESULT RAM
-  logic                                    result_en;
+  // A register file, so that write-backs and the allocations at D write while the releases,
+  // the write-back checks and the direct results at D read.
+  logic                                    result_re;
+  logic             [FRAG_INDEX_WIDTH-1:0] result_raddr;
   logic                                    result_we;
-  logic             [FRAG_INDEX_WIDTH-1:0] result_addr;
+  logic             [FRAG_INDEX_WIDTH-1:0] result_waddr;
   cal_frag_stored_t                        result_wdata;
 
-  assign result_en = decide_port || wb_grant || park_result_read;
+  assign result_re = decide_read_d || wb_read || park_result_read;
+  assign result_raddr = decide_read_d ? decide_entry_d : (wb_read ? wb_index : park_result_index);
   assign result_we = decide_result_write_d || wb_write;
-  assign result_addr = decide_port ? decide_entry_d : (wb_grant ? wb_index : park_result_index);
-  assign result_wdata = decide_port ? decide_result_word_d : {wb_q[0].tag.gen, wb_q[0].result};
+  assign result_waddr = decide_result_write_d ? decide_entry_d : wb_index;
+  assign result_wdata = decide_result_write_d ? decide_result_word_d
+      : {wb_q[0].tag.gen, wb_q[0].result};
 
-  cal_sram_sp #(
+  cal_regfile #(
       .DEPTH(FRAG_ENTRIES),
       .WIDTH(FRAG_STORED_WIDTH)
   ) u_result_ram (
       .clk  (clk),
-      .en   (result_en),
       .we   (result_we),
-      .addr (result_addr),
+      .waddr(result_waddr),
       .wdata(result_wdata),
+      .re   (result_re),
+      .raddr(result_raddr),
       .rdata(result_rdata)
   );
 

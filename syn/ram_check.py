@@ -18,11 +18,11 @@ MEMORIES = [
     ("cal_sram_sp", 256, 24, 8, "cache result"),
     ("cal_sram_sp", 2048, 722, 2, "rule store bank"),
     ("cal_sram_sp", 4096, 29, 1, "action"),
-    ("cal_sram_sp", 256, 39, 1, "fragment result"),
     ("cal_regfile", 16, 328, 1, "mask groups"),
     ("cal_regfile", 32, 328, 1, "miss keys"),
     ("cal_regfile", 64, 357, 4, "fragment key"),
     ("cal_regfile", 256, 294, 1, "fragment state"),
+    ("cal_regfile", 256, 39, 1, "fragment result"),
 ]
 
 # Arrays at the flop limit must stay in flops.

@@ -10,7 +10,11 @@ module cal_frag_table_sva
     input logic wb_check,
     input logic wb_checked,
     input logic wb_write,
+    input logic wb_read,
     input logic wb_grant,
+    input logic [FRAG_INDEX_WIDTH-1:0] wb_index,
+    input logic [FRAG_INDEX_WIDTH-1:0] park_result_index,
+    input logic decide_reads_wb_entry,
     input logic [FRAG_AGE_WIDTH-1:0] wb_wait,
     input logic arb_frag_wb_valid,
     input logic frag_arb_wb_ready,
@@ -110,9 +114,18 @@ module cal_frag_table_sva
   cover property (wb_check && !wb_checked ##1 !wb_checked && (wb_count == '0));
 
   // RESULT RAM PORT
-  frag_result_ram_one_user :
-  assert property ($onehot0({decide_read_d || decide_result_write_d, wb_grant, park_result_read}))
-  else $error("%m: two users of the result RAM in one cycle");
+  frag_result_ram_one_reader :
+  assert property ($onehot0({decide_read_d, wb_read, park_result_read}))
+  else $error("%m: two reads of the result RAM in one cycle");
+
+  frag_result_ram_one_writer :
+  assert property (!(decide_result_write_d && wb_write))
+  else $error("%m: two writes of the result RAM in one cycle");
+
+  frag_wb_write_not_read :
+  assert property (wb_write |->
+      !((park_result_read && (park_result_index == wb_index)) || decide_reads_wb_entry))
+  else $error("%m: result RAM read of the entry that a write-back writes");
 
   frag_decide_one_port_use :
   assert property (!(decide_read_d && decide_result_write_d))
@@ -157,7 +170,11 @@ bind cal_frag_table cal_frag_table_sva u_cal_frag_table_sva (
     .wb_check               (wb_check_q),
     .wb_checked             (wb_checked_q),
     .wb_write               (wb_write),
+    .wb_read                (wb_read),
     .wb_grant               (wb_grant),
+    .wb_index               (wb_index),
+    .park_result_index      (park_result_index),
+    .decide_reads_wb_entry  (decide_read_d && (decide_entry_d == wb_index)),
     .wb_wait                (wb_wait_q),
     .arb_frag_wb_valid      (arb_frag_wb_valid),
     .frag_arb_wb_ready      (frag_arb_wb_ready),
