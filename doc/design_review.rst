@@ -48,7 +48,7 @@ First review
    * - R7
      - A fragment every two cycles fills the single port of the fragment table, so write-backs and the timeout sweep starve and the park pool overflows.
      - medium
-     - First adopted as key and state RAM banked by set parity with write queues. The table was later rebuilt with key and state words in register files, whose write port takes the writes decided at D, and the result in its own RAM. Write-backs, releases and sweep reads get a forced slot after 8 cycles (see F1 to F3 below).
+     - First adopted as key and state RAM banked by set parity with write queues. The table was later rebuilt with key, state and result words in register files, whose write port takes the writes decided at D. Write-backs, releases and sweep reads get a forced slot after 8 cycles (see F1 to F3 below).
      - ``frag_dense_same_bank`` and ``frag_dense_mixed_banks`` (unit), ``fce_frag_dense`` (top level, release bound printed as ``frag_release_max``).
    * - R8
      - Counting every flop-held structure gives about 42,900 flops against the 40,000 limit.
@@ -133,8 +133,8 @@ The fragment table was rebuilt to fit the flop limit, with key and state words i
    * - F2
      - Two-fragment datagrams whose first fragments hit, one per cycle. Each datagram needs four slots of the single-port result RAM (the allocation write, the write-back read and write, the release read), so at most one fragment every two cycles is sustained, not one per cycle.
      - medium
-     - None in the RTL. The microarchitecture now states the rate as measured by the design, and no customer target depends on it.
-     - ``fce_frag_dense`` prints the release bound. The rate itself is not measured.
+     - The result word is held in a register file with one read and one write port. The allocation and the write-back write through the write port, and the write-back check and the release read through the read port, so such a datagram needs two slots of each port. Parked fragments were also picked lowest slot first, so under a steady stream of releases a high slot could wait for thousands of cycles (``fce_frag_dense`` measured 2,432 cycles). The search now starts after the last pick.
+     - ``fce_frag_dense`` checks ``frag_release_max`` against the test plan's bound of 1,024 cycles. The sustained rate itself is not measured by a test.
    * - F3
      - Series N timed out in way 3 and was allocated again in way 1. A new series is allocated in way 3 in the cycle in which a fragment of N reads the set. If the register file returns the old word of way 3, two ways match N and the reduction picks way 3, whose patch then clears the match, so the fragment gets ``FRAG_SET_FULL`` or opens a second series.
      - medium

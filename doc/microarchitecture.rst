@@ -113,7 +113,7 @@ Fragment table
      - register file of 256 x 294
      - row = entry: 8 byte ranges, count, total length
    * - Result RAM
-     - single-port RAM of 256 x 32
+     - register file of 256 x 39
      - row = entry: generation and series result
    * - Entry flops
      - 256 x 3
@@ -122,24 +122,25 @@ Fragment table
      - 4 x 19 and 17
      - valid, result known and age of each way of the head set, end of the head's byte range
 
-We use register files for the key and state words because their write port takes the writes decided at D in the same cycle, so no write waits behind a lookup and no write queue is needed. A lookup reads the four keys of its set from S7, and S8 compares them. The state RAM is read one cycle before a header enters the D head, for the way that S8 or the skid matched, so the state of the head is held in one register only.
+We use register files for all three words because their write port takes the writes decided at D in the same cycle, so no write waits behind a lookup and no write queue is needed. For the result word it also lets write-backs and allocations write while releases, write-back checks and direct results read. A lookup reads the four keys of its set from S7, and S8 compares them. The state RAM is read one cycle before a header enters the D head, for the way that S8 or the skid matched, so the state of the head is held in one register only.
 
-D decides from flops. When a header enters the head, the valid and known bits of its set, the age of each way of the set and the end of its byte range are registered with it. The bits and ages are loaded as they will be after the load cycle, so an allocation, free or timeout decided in that cycle is already in them, and the ages count on while the header waits. The ranges are checked against the stored state and against an empty state at once, and the series hit then picks one outcome. A first fragment can draw only the set and range exceptions, so its bypass and write-back tag leave out the park checks. With this the set select, the age subtraction and the series hit stay off the path from the head register through the bypass and the cache's pop into the result RAM, the park pool and the pipeline hold. The park pool finds its lowest candidate and its lowest timed-out candidate from flops and lets the free RAM slot choose between them, so the release address does not wait for the port arbitration either.
+D decides from flops. When a header enters the head, the valid and known bits of its set, the age of each way of the set and the end of its byte range are registered with it. The bits and ages are loaded as they will be after the load cycle, so an allocation, free or timeout decided in that cycle is already in them, and the ages count on while the header waits. The ranges are checked against the stored state and against an empty state at once, and the series hit then picks one outcome. A first fragment can draw only the set and range exceptions, so its bypass and write-back tag leave out the park checks. With this the set select, the age subtraction and the series hit stay off the path from the head register through the bypass and the cache's pop into the result RAM, the park pool and the pipeline hold. The park pool finds its next candidate and its next timed-out candidate from flops and lets the free read port choose between them, so the release address does not wait for the port arbitration either.
 
 A few hazards are closed without queues:
 
 - An allocation at D writes the key of its way in the cycle of the read of a younger header. That way reads back undefined, so the allocation is registered with the result of its name compare and applied to the fresh view at S8. Allocations decided later patch the S8, capture and skid views.
 - A state written at D for the entry that is read for the next head in the same cycle is forwarded into the head state register.
-- A write-back first reads the result RAM word of its entry and is dropped unless the generation there equals its tag. It writes in a later slot, and an allocation of the entry in between sends it back to the read.
+- A write-back first reads the result word of its entry and is dropped unless the generation there equals its tag. It writes in a later slot, and an allocation of the entry in between sends it back to the read.
+- D has the first claim on both ports of the result register file. A read of an entry that is written in the same cycle would return undefined data, so a write-back check or a release waits when D writes its entry, and a write-back waits to write while its entry is read.
 - A first fragment with a parser exception writes its code to the result RAM at D, together with the generation of an allocation, so the write-back queue takes outer write-backs only.
 
-The sweep reads the keys of one set every 16 cycles in a cycle without a lookup, and ways allocated in its read or check cycle are skipped until the next pass. A registered hold request gives the write-back queue, the park release and the sweep their RAM slot. Parked fragments sit in a 64-slot pool with one linked list per series and leave one per cycle through a 2-entry output queue.
+The sweep reads the keys of one set every 16 cycles in a cycle without a lookup, and ways allocated in its read or check cycle are skipped until the next pass. A registered hold request gives the write-back queue, the park release and the sweep their RAM slot. Parked fragments sit in a 64-slot pool with one linked list per series and leave one per cycle through a 2-entry output queue. The pool searches for the next list head whose result is known starting from the slot after its last pick, so no slot waits behind a stream of lower slots.
 
-A fragment takes one cycle at S8 and at D whatever its set. The result RAM has a single port, and a first fragment costs it up to four slots (the allocation write at D, the write-back read and write, and the release read of a parked piece), so a stream of short datagrams is limited to about one fragment every two cycles. Denser fragment traffic holds the pipeline. A forced slot costs up to three cycles of D, because the hold request is registered.
+A fragment takes one cycle at S8 and at D whatever its set. A two-fragment datagram costs the result register file two writes (the allocation at D and the write-back) and two reads (the write-back check and the release of the parked piece), so one fragment per cycle fits the ports. Direct results at D take further reads, and denser use holds the pipeline. A forced slot costs up to three cycles of D, because the hold request is registered.
 
 The generation is 12 bits. A stale write-back is taken for current only if its entry was allocated 4,096 times while it was in flight, which needs more than 8,000 fragments at D in that time. We have not proven a bound on the flight time of a tag.
 
-With these shapes the wrappers map the table to 35 macros: 24 ``fakeregfile_64x64`` for the key RAM, 10 ``fakeregfile_128x64`` for the state RAM and one ``fakeram_256x64`` for the result RAM. Its cells, flops and slack inside the engine are reported per unit by ``make synth`` and quoted in the README.
+With these shapes the wrappers map the table to 36 macros: 24 ``fakeregfile_64x64`` for the key RAM, 10 ``fakeregfile_128x64`` for the state RAM and 2 ``fakeregfile_128x64`` for the result word. Its cells, flops and slack inside the engine are reported per unit by ``make synth`` and quoted in the README.
 
 Flop budget
 -----------
