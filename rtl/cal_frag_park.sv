@@ -58,7 +58,26 @@ module cal_frag_park
   logic [FRAG_PARK_SLOTS-1:0] slot_live;
   logic [FRAG_PARK_SLOTS-1:0] slot_tail;
   logic [FRAG_PARK_SLOTS-1:0] candidate;
-  logic [FRAG_PARK_SLOTS-1:0] eligible;
+  logic any_candidate;
+  logic any_dead;
+  logic any_live;
+  logic [FRAG_SLOT_WIDTH-1:0] candidate_slot;
+  logic [FRAG_SLOT_WIDTH-1:0] dead_slot;
+  logic [FRAG_SLOT_WIDTH-1:0] pick_start_q;  // first slot of the search, after the last pick
+  logic [FRAG_PARK_SLOTS-1:0] above_start;
+  logic [FRAG_PARK_SLOTS-1:0] candidate_live;
+  logic [FRAG_PARK_SLOTS-1:0] candidate_dead;
+  logic [FRAG_SLOT_WIDTH-1:0] lowest_candidate;
+  logic [FRAG_SLOT_WIDTH-1:0] next_candidate;
+  logic next_candidate_found;
+  logic [FRAG_SLOT_WIDTH-1:0] lowest_dead;
+  logic [FRAG_SLOT_WIDTH-1:0] next_dead;
+  logic next_dead_found;
+  logic candidate_reads;
+  logic pick_dead;
+  logic pick_has_next;
+  logic [FRAG_SLOT_WIDTH-1:0] pick_next;
+  logic [HANDLE_WIDTH-1:0] pick_handle;
   logic tail_found;
   logic [FRAG_SLOT_WIDTH-1:0] tail_slot;
   logic [FRAG_SLOT_WIDTH-1:0] free_slot;
@@ -118,26 +137,74 @@ module cal_frag_park
     for (int unsigned slot = 0; slot < FRAG_PARK_SLOTS; slot++) begin
       candidate[slot] = slot_q[slot].valid && slot_q[slot].head && !slot_q[slot].picked
           && (slot_q[slot].dead || table_result_known[entry_q[slot]]);
-      eligible[slot] = candidate[slot] && (slot_q[slot].dead || release_port_free);
+    end
+  end
+
+  // The search starts after the last pick and wraps, so that a slot waits for at most one
+  // pick of every other slot under a steady stream of releases. The first candidate and the
+  // first timed-out candidate are both found from flops, and the free read port only chooses
+  // between them. The RAM address is that of the first candidate, because only it reads, and
+  // so it does not wait for the port arbitration.
+  always_comb begin
+    for (int unsigned slot = 0; slot < FRAG_PARK_SLOTS; slot++) begin
+      above_start[slot] = FRAG_SLOT_WIDTH'(slot) >= pick_start_q;
+      candidate_dead[slot] = candidate[slot] && slot_q[slot].dead;
+      candidate_live[slot] = candidate[slot] && !slot_q[slot].dead;
     end
   end
 
   always_comb begin
-    park_release_wants = 1'b0;
-    pick_slot          = '0;
+    lowest_candidate     = '0;
+    next_candidate       = '0;
+    next_candidate_found = 1'b0;
+    lowest_dead          = '0;
+    next_dead            = '0;
+    next_dead_found      = 1'b0;
     for (int slot = FRAG_PARK_SLOTS - 1; slot >= 0; slot--) begin
-      if (candidate[slot] && !slot_q[slot].dead) begin
-        park_release_wants = out_space;
+      if (candidate[slot]) begin
+        lowest_candidate = FRAG_SLOT_WIDTH'(slot);
       end
-      if (eligible[slot]) begin
-        pick_slot = FRAG_SLOT_WIDTH'(slot);
+      if (candidate[slot] && above_start[slot]) begin
+        next_candidate       = FRAG_SLOT_WIDTH'(slot);
+        next_candidate_found = 1'b1;
+      end
+      if (candidate_dead[slot]) begin
+        lowest_dead = FRAG_SLOT_WIDTH'(slot);
+      end
+      if (candidate_dead[slot] && above_start[slot]) begin
+        next_dead       = FRAG_SLOT_WIDTH'(slot);
+        next_dead_found = 1'b1;
       end
     end
   end
 
-  assign pick = out_space && (eligible != '0);
-  assign park_result_read = pick && !slot_q[pick_slot].dead;
-  assign park_result_index = entry_q[pick_slot];
+  assign any_candidate = candidate != '0;
+  assign any_dead = candidate_dead != '0;
+  assign any_live = candidate_live != '0;
+  assign candidate_slot = next_candidate_found ? next_candidate : lowest_candidate;
+  assign dead_slot = next_dead_found ? next_dead : lowest_dead;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      pick_start_q <= '0;
+    end else if (pick) begin
+      pick_start_q <= pick_slot + 1'b1;
+    end
+  end
+
+  assign candidate_reads = any_candidate && !slot_q[candidate_slot].dead;
+  assign park_release_wants = any_live && out_space;
+
+  assign pick = out_space && (release_port_free ? any_candidate : any_dead);
+  assign pick_slot = release_port_free ? candidate_slot : dead_slot;
+  assign park_result_read = out_space && release_port_free && candidate_reads;
+  assign park_result_index = entry_q[candidate_slot];
+
+  assign pick_dead = release_port_free ? slot_q[candidate_slot].dead : 1'b1;
+  assign pick_has_next = release_port_free ? slot_q[candidate_slot].has_next
+      : slot_q[dead_slot].has_next;
+  assign pick_next = release_port_free ? next_q[candidate_slot] : next_q[dead_slot];
+  assign pick_handle = release_port_free ? handle_q[candidate_slot] : handle_q[dead_slot];
 
   // SLOTS
   assign fire_slot = out_q[0].slot;
@@ -169,8 +236,8 @@ module cal_frag_park
       end
       if (pick) begin
         slot_q[pick_slot].picked <= 1'b1;
-        if (slot_q[pick_slot].has_next) begin
-          slot_q[next_q[pick_slot]].head <= 1'b1;
+        if (pick_has_next) begin
+          slot_q[pick_next].head <= 1'b1;
         end
       end
       if (out_fire) begin
@@ -223,9 +290,9 @@ module cal_frag_park
 
   always_ff @(posedge clk) begin
     if (pick) begin
-      stage_timeout_q <= slot_q[pick_slot].dead;
+      stage_timeout_q <= pick_dead;
       stage_slot_q    <= pick_slot;
-      stage_handle_q  <= handle_q[pick_slot];
+      stage_handle_q  <= pick_handle;
     end
   end
 
