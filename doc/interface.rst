@@ -618,7 +618,7 @@ A write completes in its first access-phase cycle, except a ``RULE_CMD`` write. 
      - Reset
    * - 0x000
      - ``ID``
-     - [31:0] identifier
+     - [31:16] device 0xCA1F, [15:8] major version, [7:0] minor version (1.0)
      - RO
      - 0xCA1F0100
    * - 0x004

@@ -795,7 +795,7 @@ All other cover points were hit, including the other three corner cases (``stale
 Status
 ------
 
-Every test in ``dv/tests.list`` was run by ``make test`` on a clean clone of the committed engine, fragment table connected, with the unit checkers bound and random initial state. The tests listed in ``dv/known_failures.txt`` fail there: ``zipf_capacity`` on its hit ratio only and ``frag_dense`` on the release bound. Every other test passes, except ``frag_miss_timeout`` and ``frag_tunnel``, which failed in that run on testbench faults. The model found no series for inner fragments because of the Verilator constructor fault noted in the model, and the timeout test sent lookups inside a timeout window. After the fixes, the ``fce_frag`` tests (``frag_behind`` included) and ``cases``, ``malformed``, ``profiles`` and ``zipf_order`` were run again by ``make test`` and pass, apart from ``frag_dense``. The figures below come from the full run.
+Every test in ``dv/tests.list`` was run by ``.ci/run`` (``make test``) on a clean clone of the release, fragment table connected, with every checker of ``dv/tb_*.f`` bound and random initial state. 91 tests passed. The one test listed in ``dv/known_failures.txt``, ``zipf_capacity``, failed on its hit ratio only. The figures below come from that run.
 
 .. list-table::
    :header-rows: 1
@@ -810,26 +810,23 @@ Every test in ``dv/tests.list`` was run by ``make test`` on a clean clone of the
    * - hit latency, largest
      - 12 cycles
      - ``line_rate``
-   * - hit ratio, capacity trace of 23,604 flows in 200,000 headers
-     - 0.8820, target of 0.90 missed
+   * - hit ratio, capacity trace of 20,150 flows in 200,000 headers
+     - 0.8992, target of 0.90 missed
      - ``zipf_capacity``
-   * - hit ratio, Zipf trace on a cold cache (360 flows)
-     - 0.9820
+   * - hit ratio, Zipf trace on a cold cache (365 flows)
+     - 0.9818
      - ``zipf_order``
    * - probes per search
-     - 14.69 and 15.47
+     - 15.36 and 15.28
      - ``zipf_capacity``, ``zipf_order``
    * - parked fragment to result after the first fragment's result, largest
-     - 2,432 cycles, bound of 1,024 missed
+     - 38 cycles, bound 1,024
      - ``frag_dense``
+   * - rule update commit, largest
+     - 826 cycles, target 3,000
+     - ``rule_update_hitless``
    * - init sweep
-     - 4,101 cycles, polled
+     - 4,100 cycles, polled
      - every test
 
-The update commit figure and the capacity loads are those of the README, from the same run.
-
-The trace statistics of the capacity run were F(1) = 0.438, F(5) = 0.801, a median distance of 2 headers and 102 distinct flows per 512 headers at the 90th percentile, inside the ranges above. The Zipf flow-order run touched only 360 distinct flows, far fewer than the 2,048 cache entries, so its hit ratio is set by cold misses. Evictions and full sets are exercised by ``set_conflict`` and ``zipf_capacity``.
-
-We also checked that the scoreboard can fail. With the model's queue taken from hash bits [7:1] instead of [6:0], ``line_rate`` reports queue mismatches, and with the pseudo-LRU victim of ways 0 and 1 swapped, ``set_conflict`` reports HIT, MISS, FILL, EVICT and SEARCH counts that differ from the RTL. ``parser_model`` fails on four ``prec_*`` frames with the model from before the cut-header rules.
-
-Fragments stay out of the case replay, because every case frame is sent four times and a repeated fragment overlaps its own series. Coverage results are in the Coverage section.
+The capacity trace differs between builds for the same seed (23,604 flows and a hit ratio of 0.8820 before the registered APB read path, 19,482 and 0.9026 under the coverage build). We expect that its generator shares a random stream with other testbench activity, but this has not been confirmed.

@@ -48,6 +48,12 @@
 
 /* ID */
 #define CAL_ID_VALUE               0xCA1F0100u
+#define CAL_ID_DEVICE_SHIFT        16u
+#define CAL_ID_DEVICE_MASK         0xFFFF0000u
+#define CAL_ID_MAJOR_SHIFT         8u
+#define CAL_ID_MAJOR_MASK          0x0000FF00u
+#define CAL_ID_MINOR_SHIFT         0u
+#define CAL_ID_MINOR_MASK          0x000000FFu
 
 /* CTRL */
 #define CAL_CTRL_ENABLE_SHIFT      0u
