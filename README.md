@@ -117,30 +117,30 @@ Every figure below names the target that measured it. The test, formal and mutan
 | Functional cover points | every point hit or listed | all but four hit, the four listed in ``doc/verification.rst`` | ``make coverage`` |
 | Coherence models | no error | both pass (3.76 million and 1.21 million states) | ``make model`` |
 
-Synthesis (``make synth``) has not been run on this release. The figures below are from the last run, on the engine before its last three timing changes (the fragment decision at D taken from flops, the fragment results in a register file, the registered APB read data) and before the install buffer and relocation changes. A run started on this release had not finished synthesis when these figures were written.
+Synthesis (``make synth``) was run on this release and meets both targets. Setup is timed with OpenSTA at the slow corner before placement, on data pins only, with the port budgets of ``syn/constraint.sdc``.
 
 | Figure | Target | Result | Measured by |
 |---|---|---|---|
-| Flip-flops outside SRAM macros | 40,000 or less | 37,033 | ``make synth`` |
-| Worst setup slack at 384 MHz, slow corner, after synthesis, data pins only | 0 ps or more | -418.3 ps, missed (fragment decision at D, since restructured) | ``make synth`` |
-| Cells and SRAM macros | none | 345,984 cells, 123 macros (124 now, by ``make elab``) | ``make synth`` |
+| Flip-flops outside SRAM macros | 40,000 or less | 37,155 | ``make synth`` |
+| Worst setup slack at 384 MHz, slow corner, after synthesis, data pins only | 0 ps or more | +359.1 ps, no failing endpoint | ``make synth`` |
+| Cells and SRAM macros | none | 345,615 cells, 124 macros, no latch | ``make synth`` |
 
 Per unit, from the same ``make synth`` run (worst setup slack of the paths that end in the unit):
 
 | Unit | Cells | Flip-flops | Macros | Worst setup slack |
 |---|---|---|---|---|
-| ``cal_parser`` | 50,693 | 9,194 | 0 | +1,325.9 ps |
-| ``cal_hash`` | 33,727 | 2,819 | 0 | +1,388.1 ps |
-| ``cal_flow_cache`` | 75,943 | 8,514 | 32 | +262.0 ps |
-| ``cal_frag_table`` | 76,347 | 4,994 | 35 | -418.3 ps (837 of 7,555 endpoints) |
-| ``cal_miss_tracker`` | 34,568 | 5,803 | 0 | -53.6 ps (489 of 5,803 endpoints) |
-| ``cal_rule_search`` | 35,850 | 2,634 | 56 | +168.4 ps |
-| ``cal_update_ctrl`` | 24,763 | 1,117 | 0 | +73.3 ps |
+| ``cal_parser`` | 50,385 | 9,194 | 0 | +1,297.5 ps |
+| ``cal_hash`` | 33,727 | 2,819 | 0 | +1,360.7 ps |
+| ``cal_flow_cache`` | 77,873 | 8,517 | 32 | +787.5 ps |
+| ``cal_frag_table`` | 77,416 | 5,078 | 36 | +359.1 ps |
+| ``cal_miss_tracker`` | 34,568 | 5,803 | 0 | +599.1 ps |
+| ``cal_rule_search`` | 36,294 | 2,634 | 56 | +810.0 ps |
+| ``cal_update_ctrl`` | 21,057 | 1,117 | 0 | +632.2 ps |
 | ``cal_result_arb`` | 1,856 | 300 | 0 | +1,450.4 ps |
-| ``cal_regs`` | 12,216 | 1,656 | 0 | +120.6 ps |
-| top level (ports, reset synchronizer) | 21 | 2 | 0 | -195.9 ps (``psel`` to ``prdata``, since registered) |
+| ``cal_regs`` | 12,418 | 1,691 | 0 | +557.5 ps |
+| top level (ports, reset synchronizer) | 21 | 2 | 0 | +602.3 ps |
 
-Since that run, unit synthesis (``syn/synth.py --top <unit>``) gave ``cal_flow_cache`` 77,960 cells (was 80,038 alone), ``cal_update_ctrl`` 22,403 cells (was 24,384 alone) and ``cal_regs`` +717.2 ps worst slack alone. These are units on their own, with every port budgeted as a top-level port.
+The worst path of the engine starts at the fragment table's state RAM read register, runs through the fragment decision at D and the flow cache's hold logic and ends in the fragment table's head register. Its slack leaves about 14% of the cycle for wiring after placement, which only a layout of the fragment table will show.
 
 Layout results
 --------------
@@ -154,7 +154,6 @@ Each line is a missed target, a failing test, an unbuilt feature or a known weak
 
 - The hit ratio on the capacity trace is 89.9% against the target of 90% (``fce_zipf_capacity``, a known failure). The trace follows the flow statistics of the reference document "Hardware acceleration of traffic classifiers" (chapter on flow caching), and most of its flows are short: 20,150 flows in 200,000 headers, with about as many misses. Nearly every miss is the first header of a new flow, so no replacement policy or cache size would reach 90% on this trace. ``fce_zipf_order`` touches only 365 flows in 20,000 headers, so its 98.2% mostly reflects cold misses.
 - The capacity trace is not the same from one build to another for the same seed: 23,604 flows (88.2%) in the previous release's run, 20,150 (89.9%) in this one, and 19,482 (90.3%) under the coverage build. The figure therefore depends on the build. The likely cause, not yet confirmed, is that the trace generator shares a random stream with other testbench activity, and the test should take the trace from a generator of its own.
-- ``make synth`` has not been run on this release (see Measured results), so the setup slack of the restructured fragment decision, the registered APB read path and the final flop count are not measured. The last run missed setup by 418.3 ps on the fragment decision path and by 195.9 ps on ``psel`` to ``prdata``, and met the flop limit with 37,033.
 - Layout is not closed. Only ``cal_miss_tracker`` reached detailed routing this release, and ``cal_hash`` in the previous one (60% of the first iteration, 5,169 violations). Both were stopped for time, and the detailed router needed about 11 GB for the miss tracker. The top assembly from unit abstracts has not been run, and it still needs a floorplan with a pin placement for each unit. The gate-level netlist test and the reset check from X of the release rules have not been run.
 - The fragment generation is 12 bits. A first fragment's write-back is taken for current if its entry was allocated a multiple of 4,096 times while the write-back was in flight, and no bound on that flight time has been proven (design review F1).
 - In ``frag_random_seed2`` a write-back reached an entry in the cycle a release or D read it, which a new assertion caught before the same-entry guard was added. The guard now makes the write-back wait, but which case sends a write-back to an entry whose result is already known has not been found. It may be linked to F1.
