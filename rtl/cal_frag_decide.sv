@@ -212,6 +212,12 @@ module cal_frag_decide
   logic            [FRAG_BYTE_WIDTH-1:0] range_stop;
   logic                                  ranges_overlap;
   logic                                  ranges_full;
+  logic                                  seen_duplicate;
+  // An empty state holds no range to duplicate
+  // verilator lint_off UNUSEDSIGNAL
+  logic                                  new_duplicate;
+  // verilator lint_on UNUSEDSIGNAL
+  logic                                  ranges_duplicate;
   logic                                  ranges_complete;
   logic                                  lookup;
   logic                                  first_clean;
@@ -260,36 +266,39 @@ module cal_frag_decide
   assign range_stop = head_stop_q;
 
   cal_frag_ranges u_ranges_seen (
-      .state_in       (head_state),
-      .start          (range_start),
-      .stop           (range_stop),
-      .last           (!head_q.more_fragments),
-      .ranges_overlap (seen_overlap),
-      .ranges_full    (seen_full),
-      .state_out      (seen_state),
-      .ranges_complete(seen_complete)
+      .state_in        (head_state),
+      .start           (range_start),
+      .stop            (range_stop),
+      .last            (!head_q.more_fragments),
+      .ranges_overlap  (seen_overlap),
+      .ranges_duplicate(seen_duplicate),
+      .ranges_full     (seen_full),
+      .state_out       (seen_state),
+      .ranges_complete (seen_complete)
   );
 
   cal_frag_ranges u_ranges_new (
-      .state_in       ('0),
-      .start          (range_start),
-      .stop           (range_stop),
-      .last           (!head_q.more_fragments),
-      .ranges_overlap (new_overlap),
-      .ranges_full    (new_full),
-      .state_out      (new_state),
-      .ranges_complete(new_complete)
+      .state_in        ('0),
+      .start           (range_start),
+      .stop            (range_stop),
+      .last            (!head_q.more_fragments),
+      .ranges_overlap  (new_overlap),
+      .ranges_duplicate(new_duplicate),
+      .ranges_full     (new_full),
+      .state_out       (new_state),
+      .ranges_complete (new_complete)
   );
 
   assign ranges_overlap = hit ? seen_overlap : new_overlap;
   assign ranges_full = hit ? seen_full : new_full;
+  assign ranges_duplicate = hit && seen_duplicate;
   assign state_new = hit ? seen_state : new_state;
   assign ranges_complete = hit ? seen_complete : new_complete;
 
   // OUTCOME
   // A fragment that draws a table exception changes no series. A fragment refused for a full
   // park pool changes nothing either, because its bytes are lost.
-  assign first_refused = set_full || ranges_overlap || ranges_full;
+  assign first_refused = set_full || ranges_overlap || ranges_full || ranges_duplicate;
   assign accept = !first_refused;
   assign direct = accept && !head_q.is_first && hit && table_head_known[way]
       && !park_set_parked[way];
@@ -299,7 +308,7 @@ module cal_frag_decide
   always_comb begin
     if (set_full) begin
       table_exception = EXC_FRAG_SET_FULL;
-    end else if (ranges_overlap) begin
+    end else if (ranges_overlap || ranges_duplicate) begin
       table_exception = EXC_FRAG_OVERLAP;
     end else if (ranges_full) begin
       table_exception = EXC_FRAG_RANGE_FULL;

@@ -6,11 +6,12 @@ module cal_frag_ranges
     input  cal_frag_state_t                       state_in,
     input  logic            [FRAG_BYTE_WIDTH-1:0] start,
     input  logic            [FRAG_BYTE_WIDTH-1:0] stop,
-    input  logic                                  last,            // more fragments flag clear
+    input  logic                                  last,              // more fragments flag clear
     output logic                                  ranges_overlap,
+    output logic                                  ranges_duplicate,  // an empty held range again
     output logic                                  ranges_full,
     output cal_frag_state_t                       state_out,
-    output logic                                  ranges_complete  // the datagram is covered
+    output logic                                  ranges_complete    // the datagram is covered
 );
 
   logic                                   left_hit;
@@ -51,6 +52,12 @@ module cal_frag_ranges
       ranges_overlap = 1'b1;
     end
   end
+
+  // An empty range shares no byte with anything, so its exact duplicate is found by the two end
+  // matches instead. Held ranges never touch, so both matches name the same empty range. The
+  // flag is a separate output, so that it joins the refusal beside the range-full check and not
+  // behind the overlap compare.
+  assign ranges_duplicate = (start == stop) && left_hit && right_hit;
 
   assign ranges_full = !ranges_overlap && (state_in.count == FRAG_COUNT_WIDTH'(FRAG_RANGES))
       && !left_hit && !right_hit;

@@ -191,6 +191,10 @@ module tb_frag;
   longint       worst_release_wait;
   longint       worst_timeout_wait;
 
+  // Write-back events
+  int           known_writebacks;  // into a known result
+  int           guard_waits;  // writes held by a read
+
   // Write-backs
   typedef struct {
     longint        due;
@@ -251,6 +255,9 @@ module tb_frag;
     end
     foreach (spans[index]) begin
       if ((spans[index].start < stop) && (start < spans[index].stop)) begin
+        return EXC_FRAG_OVERLAP;
+      end
+      if ((spans[index].start == start) && (spans[index].stop == stop)) begin
         return EXC_FRAG_OVERLAP;
       end
     end
@@ -775,6 +782,11 @@ module tb_frag;
       end
     end
 
+    if (dut.wb_write && dut.known_q[dut.wb_index]) known_writebacks++;
+    if (dut.wb_wants && dut.wb_checked_q && !dut.decide_result_write_d && !dut.wb_write_grant) begin
+      guard_waits++;
+    end
+
     // Pipeline bookkeeping of this cycle
     if (!pipe_hold && s8_valid) begin
       fifo.push_back(s8_item);
@@ -1057,6 +1069,48 @@ module tb_frag;
     run_until_drained(20);
   endtask
 
+  function automatic void add_piece(int series, bit is_first, bit more, int offset, int length);
+    item_t item;
+    item = '{
+        is_fragment: 1,
+        is_first: is_first,
+        more: more,
+        offset: offset,
+        length: length,
+        exception: EXC_NONE,
+        series: series,
+        gap: 0,
+        handle: handle_next
+    };
+    handle_next = (handle_next + 1) % MaxHandles;
+    stimulus.push_back(item);
+  endfunction
+
+  // A first fragment without payload shares no byte with its series, so the series takes a
+  // second first fragment and the later write-back lands on a known result while the parked
+  // pieces are read. A copy of the empty range, held on its own, is an exact duplicate.
+  task automatic test_empty_first(int rounds);
+    for (int round = 0; round < rounds; round++) begin
+      int series;
+      series = 960 + round;
+      series_set[series] = (round * 3) % FRAG_SETS;
+      series_wb_delay[series] = 30;
+      series_value[series].action = 16'($urandom());
+      series_value[series].queue = 7'($urandom());
+      series_value[series].exception = EXC_NONE;
+      for (int piece = 0; piece < 6; piece++) begin
+        add_piece(series, 1'b0, 1'b1, 1 + piece, 8);
+      end
+      add_piece(series, 1'b1, 1'b1, 0, 0);
+      add_piece(series, 1'b1, 1'b1, 0, 0);
+      add_piece(series, 1'b1, 1'b1, 0, 8);
+      add_piece(series, 1'b0, 1'b0, 7, 8);
+      run_until_drained(0);
+    end
+    if (count_exception(EXC_FRAG_OVERLAP) != rounds) fail("empty duplicates not refused");
+    if (known_writebacks == 0) fail("no write-back reached a known series");
+  endtask
+
   // Many one-unit pieces in random order, so some series run out of ranges
   task automatic test_ranges(int series_count);
     for (int index = 0; index < series_count; index++) begin
@@ -1208,6 +1262,7 @@ module tb_frag;
       "flush":    test_flush();
       "direct":   test_direct(64);
       "reset":    test_reset();
+      "empty_first": test_empty_first(16);
       default:    fail($sformatf("unknown test %s", test_name));
     endcase
     idle(int'(timeout_cycles()) + SweepBound);
@@ -1223,8 +1278,9 @@ module tb_frag;
     end
     if (!frag_empty) fail("table not empty at the end");
     checks++;
-    $display("STATS deferrals=%0d fragments=%0d worst_timeout_wait=%0d", deferrals, fragments_sent,
-             worst_timeout_wait);
+    $display(
+        "STATS deferrals=%0d fragments=%0d worst_timeout_wait=%0d known_writebacks=%0d guard_waits=%0d",
+        deferrals, fragments_sent, worst_timeout_wait, known_writebacks, guard_waits);
     $display(
         "STATS direct=%0d released=%0d timeouts=%0d park_full=%0d overlap=%0d range_full=%0d set_full=%0d worst_release_wait=%0d hold_cycles=%0d fragment_span=%0d",
         direct_results, released_results, timeout_results, count_exception(EXC_FRAG_PARK_FULL),
