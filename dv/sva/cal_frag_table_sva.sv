@@ -17,6 +17,12 @@ module cal_frag_table_sva
     input logic decide_reads_wb_entry,
     input logic [FRAG_AGE_WIDTH-1:0] wb_wait,
     input logic arb_frag_wb_valid,
+    input cal_frag_tag_t arb_frag_wb_tag,
+    input logic tag_issue,
+    input cal_frag_tag_t frag_cache_tag_d,
+    input logic [FRAG_INDEX_WIDTH-1:0] decide_entry_d,
+    input logic wb_pop,
+    input logic wb_gen_match,
     input logic frag_arb_wb_ready,
     input logic frag_arb_release_valid,
     input cal_result_t frag_arb_release_result,
@@ -113,6 +119,100 @@ module cal_frag_table_sva
   frag_wb_drop_cover :
   cover property (wb_check && !wb_checked ##1 !wb_checked && (wb_count == '0));
 
+  // WRITE-BACK OWNER
+  // The checker counts every allocation of an entry at full width and keeps, for every tag, the
+  // count of the allocation that issued it. A write-back may write only into that allocation,
+  // and one that is still current may be dropped only when its entry was freed or is taken in
+  // the check cycle. Each fault is flagged at the edge and asserted one cycle later, so the
+  // queue mirror is never read while it is being updated.
+  localparam longint unsigned NoOwner = '1;
+
+  longint unsigned alloc_count     [FRAG_ENTRIES];
+  longint unsigned issued          [int]          [$];
+  longint unsigned queued_owner    [           $];
+  logic            owner_stale_q;
+  logic            owner_drop_q;
+  logic            owner_alias_q;
+  logic            owner_missing_q;
+  logic            known_write_q;
+
+  function automatic int tag_key(cal_frag_tag_t tag);
+    return int'({tag.index, tag.gen});
+  endfunction
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      for (int entry = 0; entry < FRAG_ENTRIES; entry++) alloc_count[entry] = 0;
+      issued.delete();
+      queued_owner.delete();
+      owner_stale_q   <= 1'b0;
+      owner_drop_q    <= 1'b0;
+      owner_alias_q   <= 1'b0;
+      owner_missing_q <= 1'b0;
+      known_write_q   <= 1'b0;
+    end else begin
+      longint unsigned head_owner;
+      longint unsigned current;
+      longint unsigned arriving;
+      int              key;
+      head_owner = (queued_owner.size() > 0) ? queued_owner[0] : NoOwner;
+      current = alloc_count[wb_index];
+
+      // Checks of the queue head
+      owner_stale_q <= wb_write && (head_owner != current);
+      owner_drop_q <= wb_check && !wb_gen_match && valid_q[wb_index] && (head_owner == current)
+          && !(decide_alloc_d && (decide_entry_d == wb_index));
+      known_write_q <= wb_write && known_q[wb_index];
+
+      // Queue mirror
+      if (wb_pop && (queued_owner.size() > 0)) void'(queued_owner.pop_front());
+      owner_missing_q <= 1'b0;
+      if (arb_frag_wb_valid) begin
+        key = tag_key(arb_frag_wb_tag);
+        arriving = NoOwner;
+        if (issued.exists(key) && (issued[key].size() > 0)) begin
+          arriving = issued[key].pop_front();
+        end else begin
+          owner_missing_q <= 1'b1;
+        end
+        queued_owner.push_back(arriving);
+      end
+
+      // Tags issued at D
+      owner_alias_q <= 1'b0;
+      if (tag_issue) begin
+        key = tag_key(frag_cache_tag_d);
+        current = alloc_count[decide_entry_d] + (decide_alloc_d ? 1 : 0);
+        if (issued.exists(key)) begin
+          foreach (issued[key][position]) begin
+            if (issued[key][position] != current) owner_alias_q <= 1'b1;
+          end
+        end
+        issued[key].push_back(current);
+      end
+      if (decide_alloc_d) alloc_count[decide_entry_d] = alloc_count[decide_entry_d] + 1;
+    end
+  end
+
+  frag_wb_owner_current :
+  assert property (!owner_stale_q)
+  else $error("%m: write-back of an earlier allocation of its entry was written");
+
+  frag_wb_owner_kept :
+  assert property (!owner_drop_q)
+  else $error("%m: write-back of the current allocation of a live entry was dropped");
+
+  frag_wb_generation_unique :
+  assert property (!owner_alias_q)
+  else $error("%m: tag issued with the generation of an earlier allocation still in flight");
+
+  frag_wb_issued :
+  assert property (!owner_missing_q)
+  else $error("%m: write-back without an issued tag");
+
+  frag_wb_known_cover :
+  cover property (known_write_q);
+
   // RESULT RAM PORT
   frag_result_ram_one_reader :
   assert property ($onehot0({decide_read_d, wb_read, park_result_read}))
@@ -177,6 +277,12 @@ bind cal_frag_table cal_frag_table_sva u_cal_frag_table_sva (
     .decide_reads_wb_entry  (decide_read_d && (decide_entry_d == wb_index)),
     .wb_wait                (wb_wait_q),
     .arb_frag_wb_valid      (arb_frag_wb_valid),
+    .arb_frag_wb_tag        (arb_frag_wb_tag),
+    .tag_issue              (u_decide.pop && frag_cache_tag_valid_d),
+    .frag_cache_tag_d       (frag_cache_tag_d),
+    .decide_entry_d         (decide_entry_d),
+    .wb_pop                 (wb_pop),
+    .wb_gen_match           (wb_gen_match),
     .frag_arb_wb_ready      (frag_arb_wb_ready),
     .frag_arb_release_valid (frag_arb_release_valid),
     .frag_arb_release_result(frag_arb_release_result),

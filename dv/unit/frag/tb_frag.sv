@@ -194,6 +194,8 @@ module tb_frag;
   // Write-back events
   int           known_writebacks;  // into a known result
   int           guard_waits;  // writes held by a read
+  int           watch_entry;  // -1 for none
+  int           watch_allocations;
 
   // Write-backs
   typedef struct {
@@ -783,6 +785,9 @@ module tb_frag;
     end
 
     if (dut.wb_write && dut.known_q[dut.wb_index]) known_writebacks++;
+    if (dut.decide_update_d.valid && (int'(dut.decide_entry_d) == watch_entry)) begin
+      watch_allocations++;
+    end
     if (dut.wb_wants && dut.wb_checked_q && !dut.decide_result_write_d && !dut.wb_write_grant) begin
       guard_waits++;
     end
@@ -1111,6 +1116,58 @@ module tb_frag;
     if (known_writebacks == 0) fail("no write-back reached a known series");
   endtask
 
+  // A first fragment's write-back is held while its series times out and its entry is taken
+  // 4,096 times, first by coded single-fragment datagrams, which free it at once, and last by the
+  // last piece of a series whose first fragment comes after the count. The held write-back then
+  // carries the generation of that series and must still be dropped.
+  task automatic test_generation_wrap();
+    int     set;
+    longint start;
+    set = 21;
+    add_series(980, set, 64, 2, -1, 0, 0, 1'b0, 1'b1, EXC_NONE, 0);
+    while (stimulus.size() > 0) step();
+    idle(int'(timeout_cycles()) + SweepBound);
+
+    // The set is empty now, so every new series takes way 0
+    watch_entry = set * FRAG_WAYS;
+    watch_allocations = 0;
+    start = cycle;
+    for (int index = 0; index < (1 << FRAG_GEN_WIDTH) - 1; index++) begin
+      add_series(981 + index % 8, set, 64, 1, 0, 0, 0, 1'b0, 1'b0, EXC_L4_BEYOND, 0);
+    end
+    series_set[990] = set;
+    series_wb_delay[990] = -1;
+    series_value[990].action = 16'h600D;
+    series_value[990].queue = 7'd5;
+    series_value[990].exception = EXC_NONE;
+    add_piece(990, 1'b0, 1'b0, 4, 32);
+    while (stimulus.size() > 0) step();
+    idle(10);
+    $display("MEASURE frag_wrap_allocations=%0d frag_wrap_cycles=%0d", watch_allocations,
+             cycle - start);
+    if (watch_allocations != (1 << FRAG_GEN_WIDTH)) fail("the entry was not taken 4,096 times");
+
+    // The first fragment of the new series, then the held write-back and the new one
+    add_piece(990, 1'b1, 1'b1, 0, 32);
+    while (stimulus.size() > 0) step();
+    idle(20);
+    begin
+      writeback_t stale;
+      stale = wb_withheld.pop_front();
+      stale.due = cycle;
+      wb_pending.push_back(stale);
+      series_value[980].action = 16'hBAD0;
+    end
+    idle(40);
+    begin
+      writeback_t fresh;
+      fresh = wb_withheld.pop_front();
+      fresh.due = cycle;
+      wb_pending.push_back(fresh);
+    end
+    run_until_drained(20);
+  endtask
+
   // Many one-unit pieces in random order, so some series run out of ranges
   task automatic test_ranges(int series_count);
     for (int index = 0; index < series_count; index++) begin
@@ -1242,6 +1299,7 @@ module tb_frag;
     s7_valid = 1'b0;
     s8_valid = 1'b0;
     fragment_cycles_first = -1;
+    watch_entry = -1;
     for (int series = 0; series < MaxSeries; series++) series_set[series] = series % FRAG_SETS;
 
     rst_n = 1'b0;
@@ -1263,6 +1321,7 @@ module tb_frag;
       "direct":   test_direct(64);
       "reset":    test_reset();
       "empty_first": test_empty_first(16);
+      "generation_wrap": test_generation_wrap();
       default:    fail($sformatf("unknown test %s", test_name));
     endcase
     idle(int'(timeout_cycles()) + SweepBound);
