@@ -128,8 +128,8 @@ The fragment table was rebuilt to fit the flop limit, with key and state words i
    * - F1
      - With a short timeout, a first fragment of series A misses and waits in the tracker with its tag. Other series in the same set take and free the same entry 32 times, by completion, and the 5-bit generation wraps. A later series then holds the entry with the tag's generation, and A's write-back gives that series A's action.
      - high
-     - The generation is 12 bits, so the entry must be reallocated 4,096 times while one write-back is in flight, which needs more than 8,000 headers at D during that time. No bound on the flight time of a tag has been proven.
-     - Not covered by a test. Listed in the README.
+     - The generation is 12 bits, so the entry must be reallocated 4,096 times while one write-back is in flight. This is not enough. A single-fragment datagram whose first fragment has a parser exception allocates and frees its series in one cycle, so one entry can be allocated at every header at D, and 4,096 allocations take 10.7 us at 384 MHz. The specification bounds neither the search nor the release of a first fragment in the miss tracker, so no flight bound rules the case out.
+     - ``frag_generation_wrap`` reproduces it and is a known failure. The assertions ``frag_wb_owner_current`` and ``frag_wb_generation_unique`` in ``cal_frag_table_sva`` check every write-back and tag against a full-width allocation count in every test of ``tb_frag`` and ``tb_fce``. Listed in the README.
    * - F2
      - Two-fragment datagrams whose first fragments hit, one per cycle. Each datagram needs four slots of the single-port result RAM (the allocation write, the write-back read and write, the release read), so at most one fragment every two cycles is sustained, not one per cycle.
      - medium
@@ -188,3 +188,8 @@ Found by tests
      - high
      - During any update a pending way under a pre-update owner is stale, also when its key does not match an inserted rule. The first post-update header re-owns it, the old entry stops taking merges, and its fill is discarded and counts as resolved.
      - ``fce_coh_update_index_reuse``. The fix is not in the coherence models.
+   * - T2
+     - In ``frag_random_seed2`` a datagram was cut with a first piece of no payload. Its empty range [0, 0) shares no byte with the series, so the series took it beside its real first fragment, and the second write-back reached the entry in the cycle a parked fragment's release read it. Two empty first fragments held on their own also both passed, although the specification calls an exact duplicate an overlap, and merging them dropped the held range.
+     - medium
+     - A write-back waits to write while its entry is read. An empty range that duplicates a held one gets ``FRAG_OVERLAP``. Two first fragments with different ranges stay legal, and the later write-back sets the series result.
+     - ``frag_empty_first``, and the same-entry read assertion ``frag_wb_write_not_read``.

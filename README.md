@@ -156,8 +156,8 @@ Each line is a missed target, a failing test, an unbuilt feature or a known weak
 - The capacity trace is not the same from one build to another for the same seed: 23,604 flows (88.2%) in the previous release's run, 20,150 (89.9%) in this one, and 19,482 (90.3%) under the coverage build. The figure therefore depends on the build. The likely cause, not yet confirmed, is that the trace generator shares a random stream with other testbench activity, and the test should take the trace from a generator of its own.
 - ``make synth`` has not been run on this release (see Measured results), so the setup slack of the restructured fragment decision, the registered APB read path and the final flop count are not measured. The last run missed setup by 418.3 ps on the fragment decision path and by 195.9 ps on ``psel`` to ``prdata``, and met the flop limit with 37,033.
 - Layout is not closed. Only ``cal_miss_tracker`` reached detailed routing this release, and ``cal_hash`` in the previous one (60% of the first iteration, 5,169 violations). Both were stopped for time, and the detailed router needed about 11 GB for the miss tracker. The top assembly from unit abstracts has not been run, and it still needs a floorplan with a pin placement for each unit. The gate-level netlist test and the reset check from X of the release rules have not been run.
-- The fragment generation is 12 bits. A first fragment's write-back is taken for current if its entry was allocated a multiple of 4,096 times while the write-back was in flight, and no bound on that flight time has been proven (design review F1).
-- In ``frag_random_seed2`` a write-back reached an entry in the cycle a release or D read it, which a new assertion caught before the same-entry guard was added. The guard now makes the write-back wait, but which case sends a write-back to an entry whose result is already known has not been found. It may be linked to F1.
+- The fragment generation is 12 bits, and a first fragment's write-back is taken for current when its entry was allocated a multiple of 4,096 times while the write-back was in flight (design review F1). One entry can be allocated at every header at D, by single-fragment datagrams whose first fragment has a parser exception, so 4,096 allocations take 10.7 us at 384 MHz. The specification bounds no part of the path of a first fragment through the miss tracker, so the case is not excluded. ``frag_generation_wrap`` reproduces it at the unit level and is a known failure.
+- A first fragment without payload shares no byte with its series, so a series can take it beside its real first fragment. Both write back, and the later write-back replaces the series result, so fragments that leave between the two carry the earlier one. At the top level the empty first fragment is classified on whatever bytes follow its IP header, so the two results can differ. The specification does not say which result such a series keeps. This is the sequence that sent a write-back to an entry with a known result in ``frag_random_seed2`` (design review T2).
 - The specification does not say by when the sweep frees an expired series. The model assumes ``FRAG_TIMEOUT`` plus 2 ticks plus 64 cycles, and the fragment timeout checks depend on that.
 - The fragment table's same-cycle paths (an allocation in the cycle a younger header reads its set, design review F3, and the state forwarded into the head register) are reached only by random tests through the register file model's random read data, with no directed test.
 - The ``FRAG_TIMEOUT`` counter event fires when the result arbiter takes a timed-out fragment into the port register, which can be a few cycles before its transfer, so a counter read in between can be one ahead of the transfers seen at the port.
