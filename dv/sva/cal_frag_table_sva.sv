@@ -164,6 +164,20 @@ module cal_frag_table_sva
           && !(decide_alloc_d && (decide_entry_d == wb_index));
       known_write_q <= wb_write && known_q[wb_index];
 
+      // Tags issued at D, before the arrivals, because the unit testbench may present a
+      // write-back in the cycle of its tag
+      owner_alias_q <= 1'b0;
+      if (tag_issue) begin
+        key = tag_key(frag_cache_tag_d);
+        current = alloc_count[decide_entry_d] + (decide_alloc_d ? 1 : 0);
+        if (issued.exists(key)) begin
+          foreach (issued[key][position]) begin
+            if (issued[key][position] != current) owner_alias_q <= 1'b1;
+          end
+        end
+        issued[key].push_back(current);
+      end
+
       // Queue mirror
       if (wb_pop && (queued_owner.size() > 0)) void'(queued_owner.pop_front());
       owner_missing_q <= 1'b0;
@@ -176,19 +190,6 @@ module cal_frag_table_sva
           owner_missing_q <= 1'b1;
         end
         queued_owner.push_back(arriving);
-      end
-
-      // Tags issued at D
-      owner_alias_q <= 1'b0;
-      if (tag_issue) begin
-        key = tag_key(frag_cache_tag_d);
-        current = alloc_count[decide_entry_d] + (decide_alloc_d ? 1 : 0);
-        if (issued.exists(key)) begin
-          foreach (issued[key][position]) begin
-            if (issued[key][position] != current) owner_alias_q <= 1'b1;
-          end
-        end
-        issued[key].push_back(current);
       end
       if (decide_alloc_d) alloc_count[decide_entry_d] = alloc_count[decide_entry_d] + 1;
     end
