@@ -177,7 +177,7 @@ A fragment takes one cycle at S8 and at D whatever its set. A two-fragment datag
 
 A series can take two first fragments. A first fragment without payload has the empty range [0, 0), which shares no byte with any other range, so it passes the overlap check beside a first fragment with payload, in either order. Both go through the cache with the same tag and both write back. The later write-back finds the series result already known, possibly while parked fragments are reading it, and replaces it. Fragments that leave between the two write-backs carry the earlier result. An empty range that is held on its own and arrives again is an exact duplicate and gets ``FRAG_OVERLAP``. The byte compare cannot see it, so the range check finds it from its two end matches, which are computed anyway for the merge. Held ranges never touch, so both matches then name the same empty range. The flag joins the refusal beside the range-full check rather than behind the overlap compare, to keep it off the path from the state RAM to the bypass.
 
-The generation is 12 bits, so a write-back is taken for current when its entry was allocated a multiple of 4,096 times while it was in flight. An entry can be allocated in every cycle of D. A first fragment with a parser exception that is also the last fragment of its datagram (an IPv6 atomic fragment, for example) allocates its series and frees it in the same cycle, so the next such fragment of the set takes the same way. 4,096 allocations therefore take 4,096 headers at D, which is 10.7 us at 384 MHz. The path of a first fragment through the miss tracker has no bound in cycles or in headers, so the design does not exclude the case, and ``frag_generation_wrap`` shows it at the unit level. The bound checker of the table counts the allocations of every entry at full width. It asserts that a write-back writes only into the allocation that issued its tag, that a write-back of the current allocation of a live entry is never dropped, and that no tag is issued with the generation of an older allocation whose tag is still in flight.
+The generation is 12 bits, so a write-back is taken for current when its entry was allocated a multiple of 4,096 times while it was in flight. An entry can be allocated in every cycle of D. A first fragment with a parser exception that is also the last fragment of its datagram (an IPv6 atomic fragment, for example) allocates its series and frees it in the same cycle, so the next such fragment of the set takes the same way. 4,096 allocations therefore take 4,096 headers at D, which is 10.7 us at 384 MHz. The path of a first fragment through the miss tracker has no bound in cycles or in headers, so the design does not exclude the case. ``frag_generation_wrap`` shows it at the unit level, where the entry is taken 4,096 times in 5,294 cycles with D taking a header in 80% of them, and the held write-back is then written into the new series. The bound checker of the table counts the allocations of every entry at full width. It asserts that a write-back writes only into the allocation that issued its tag, that a write-back of the current allocation of a live entry is never dropped, and that no tag is issued with the generation of an older allocation whose tag is still in flight.
 
 With these shapes the wrappers map the table to 36 macros: 24 ``fakeregfile_64x64`` for the key RAM, 10 ``fakeregfile_128x64`` for the state RAM and 2 ``fakeregfile_128x64`` for the result word. Its cells, flops and slack inside the engine are reported per unit by ``make synth`` and quoted in the README.
 
