@@ -73,7 +73,7 @@ Reads of these four counters are predicted exactly on every access, in both word
 
 After a reset in mid-traffic the synchronized reset may still hold the counters while ``hdr_valid`` is already high, so ``STALL`` is unknown to the model from a stall event before the first completed transfer until the next clear.
 
-A successful insert or delete is applied at its update point. The model then drops the cache entries that the scrub invalidates (an insert's matching keys, a deleted index), so counts stay exact when the engine is drained around each command. Command outcomes are predicted in the specification's order, except ``TABLE_FULL``, which is always treated as a failure, and ``BUSY``, which is accepted only while the init sweep or an update may still be running.
+A successful insert or delete is applied at its update point. The model then drops the cache entries that the scrub invalidates (an insert's matching keys, a deleted index), so counts stay exact when the engine is drained around each command. Command outcomes are predicted in the specification's order, except ``TABLE_FULL`` and ``BUSY``. ``TABLE_FULL`` is treated as a failure unless the test has set ``table_full_possible``, which only ``store_full`` does. The model then takes a refused insert as ``TABLE_FULL``, leaves the rule out and counts the refusal in ``table_full_seen``. ``BUSY`` is accepted only while the init sweep or an update may still be running.
 
 The model counts the headers that selected each RSS copy and have not yet returned their result. A shadow write refused with ``pslverr`` is an error when that count is zero. A write that is accepted while headers still use the copy shows up as a wrong queue, because expected queues are fixed at acceptance.
 
@@ -348,6 +348,21 @@ Every test runs ``tb_fce`` with a fixed seed from ``dv/tests.list``, from random
    * - ``frag_limits``
      - Six series in one set, of which the fifth and sixth (a first fragment) get ``FRAG_SET_FULL``. Eight disjoint ranges, a ninth refused with ``FRAG_RANGE_FULL``, an adjacent and a bridging piece that merge, the ninth then taken, and a distant last piece refused. 64 parked pieces, then a piece of a new series and one of a known series refused with ``FRAG_PARK_FULL``. All 68 fragments left parked without a first fragment time out.
      - ``frag_timeouts``
+   * - ``store_full``
+     - Six TCP flows whose keys, under a group mask of both IPv4 addresses and both ports, have equal 32-bit store hashes, so all six rules have the same two candidate rows. The test finds them from the null space of the store hash, which is linear, using the store's fixed key from ``cal_search_pkg``. Four inserts fill the rows and must succeed. The fifth and sixth, at top priority, must be refused with ``pslverr`` and ``RULE_STATUS`` 5, because every resident's other row is the same full row. A delete frees a slot and the fifth is then taken, and the sixth is refused again. Traffic on all six flows after each command shows that a refused rule was not stored (a low-priority rule matches every flow), and counters are exact.
+     - ``rules_refused_full``
+   * - ``fill_slot``
+     - Eight rounds, alternating between the two cache banks. One miss is followed by 400 back-to-back hits whose sets all lie in the bank of the miss, with the missed flow again after every 100 headers. Every lookup takes that bank, so the fill has no free slot until it is forced. Results, one model miss per round, and HIT, MISS, FILL, EVICT and SEARCH after each round equal to the model, then the missed flow again as hits.
+     - ``fill_slot_stalls_max``
+   * - ``held_update``
+     - Twelve rounds. A cached flow's hit is held in the result port with ``res_ready`` low, and a command is issued: an insert above the flow's best rule, a delete of that rule, or an unrelated insert. The update must commit while the hit is still held, because nothing before D is pre-update. The held result must carry the old rule's action, and three headers of the flow sent after the commit the new one. Counters exact.
+     - ``held_commits``, ``update_cycles_max``
+   * - ``frag_merge_timeout``
+     - As ``frag_miss_timeout``, with four datagrams, but an unfragmented header of the same flow misses first, so each first fragment merges into that miss's chain and its series tag waits in a merge pool slot. Two flows get a second unfragmented header behind the first fragment. After the lifetime, two datagrams get a later piece that starts a new series and the other two are left to the sweep. The eight parked pieces must leave with ``FRAG_TIMEOUT``, every first fragment behind its flow's miss, and the two new pieces must stay parked until a repeated first fragment.
+     - ``frag_timeouts``
+   * - ``reset_access``
+     - Twelve resets (idle, in mid-traffic, with a result held and during an update, three of each). While ``rst_n`` is low an access is put on the bus: a write of ``CACHE_KEY0``, ``PORT_CFG1``, ``DEFAULT_ACTION`` or ``RSS_KEY4``, a ``RULE_CMD`` insert, or a ``STATUS`` read, each after two kinds of reset. It must complete the same number of edges after ``rst_n`` rises for every reset, a write must complete without ``pslverr`` and read back, the command must get ``BUSY``, and ``STATUS`` must show the shadow copy free, bank 0 and the engine empty. Traffic then runs under the written configuration with counters exact.
+     - ``first_access_edges_*``
 
 Cover points
 ------------
@@ -372,7 +387,11 @@ The tests meant to reach each point:
 * parked fragments released after their first fragment, and a later piece behind them (``frag_dense``, ``frag_order``), also once the result is known (``frag_behind``);
 * a complete series kept while fragments remain parked (``frag_behind``);
 * a first fragment's parser exception written back (``frag_exception``);
-* a series timeout with its first fragment outstanding (``frag_miss_timeout``);
+* a series timeout with its first fragment outstanding (``frag_miss_timeout``), also while the first fragment waits in another miss's chain (``frag_merge_timeout``);
+* an insert refused with ``TABLE_FULL`` (``store_full``);
+* a fill that takes a forced slot (``fill_slot``);
+* a result held from before an update point until the commit (``held_update``);
+* an APB access that completes in the first cycle after each kind of reset (``reset``, ``reset_access``);
 * inner fragments in VxLAN and NVGRE with the scope compared (``frag_tunnel``).
 
 .. list-table::

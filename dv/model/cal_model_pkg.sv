@@ -166,6 +166,8 @@ package cal_model_pkg;
     bit last_status_busy_allowed;
     bit init_may_run;
     bit update_may_run;
+    bit table_full_possible;  // set by a test that fills store rows on purpose
+    int table_full_seen;
 
     // Flow cache
     bit way_valid[CACHE_SETS][CACHE_WAYS];
@@ -232,6 +234,8 @@ package cal_model_pkg;
       last_status_busy_allowed = 1'b1;
       init_may_run = 1'b1;
       update_may_run = 1'b0;
+      table_full_possible = 1'b0;
+      table_full_seen = 0;
       clear_cache();
       foreach (counts[index]) begin
         counts[index] = 0;
@@ -723,6 +727,12 @@ package cal_model_pkg;
       bit busy_possible;
       predicted = predict_command(cmd);
       busy_possible = init_may_run || update_may_run;
+      if (observed_error && predicted == STATUS_OK && cmd == CMD_INSERT && table_full_possible) begin
+        last_status = STATUS_TABLE_FULL;
+        last_status_busy_allowed = busy_possible;
+        table_full_seen++;
+        return "";
+      end
       if (observed_error && predicted == STATUS_OK) begin
         if (!busy_possible) return $sformatf("command %s refused, model predicts OK", cmd.name());
         last_status = STATUS_BUSY;

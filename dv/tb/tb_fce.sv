@@ -616,6 +616,11 @@ module tb_fce;
   `include "tests/cal_test_coherence.svh"
   `include "tests/cal_test_counters.svh"
   `include "tests/cal_test_frag.svh"
+  `include "tests/cal_test_store_full.svh"
+  `include "tests/cal_test_fill_slot.svh"
+  `include "tests/cal_test_held_update.svh"
+  `include "tests/cal_test_frag_merge.svh"
+  `include "tests/cal_test_reset_access.svh"
 
   initial begin
     int seed;
@@ -678,6 +683,11 @@ module tb_fce;
       "frag_behind": test_frag_behind();
       "frag_exception": test_frag_exception();
       "frag_limits": test_frag_limits();
+      "store_full": test_store_full();
+      "fill_slot": test_fill_slot();
+      "held_update": test_held_update();
+      "frag_merge_timeout": test_frag_merge_timeout();
+      "reset_access": test_reset_access();
       default: $fatal(1, "unknown test %s", test_name);
     endcase
     finish_test();
