@@ -727,7 +727,8 @@ package cal_model_pkg;
       bit busy_possible;
       predicted = predict_command(cmd);
       busy_possible = init_may_run || update_may_run;
-      if (observed_error && predicted == STATUS_OK && cmd == CMD_INSERT && table_full_possible) begin
+      if (observed_error && predicted == STATUS_OK && cmd == CMD_INSERT &&
+          table_full_possible) begin
         last_status = STATUS_TABLE_FULL;
         last_status_busy_allowed = busy_possible;
         table_full_seen++;

@@ -38,7 +38,9 @@ task automatic test_fill_slot();
   rules_from_frames(warm[0], 4, 24, 0);
   rules_from_frames(warm[1], 4, 24, 24);
   rules_from_frames(missing, 4, 8, 48);
-  for (int bank = 0; bank < 2; bank++) foreach (warm[bank][index]) send_frame(warm[bank][index], 0, 0);
+  for (int bank = 0; bank < 2; bank++) begin
+    foreach (warm[bank][index]) send_frame(warm[bank][index], 0, 0);
+  end
   drain();
   wait_empty();
   clear_counters();

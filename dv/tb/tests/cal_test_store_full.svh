@@ -130,7 +130,9 @@ task automatic test_store_full();
   store_full_kernel(kernel);
   check(kernel.size() >= StoreFullRules, $sformatf("null space of %0d patterns", kernel.size()));
   flows.push_back(base);
-  for (int rule = 1; rule < StoreFullRules; rule++) flows.push_back(store_full_flip(base, kernel[rule]));
+  for (int rule = 1; rule < StoreFullRules; rule++) begin
+    flows.push_back(store_full_flip(base, kernel[rule]));
+  end
   foreach (flows[rule]) begin
     check(store_hash(key_of(build(flows[rule]), 0) & mask, StoreFullGroup) ==
           store_hash(key_of(build(flows[0]), 0) & mask, StoreFullGroup), $sformatf(
@@ -153,7 +155,8 @@ task automatic test_store_full();
   model.table_full_possible = 1'b1;
   expected_refusals = 0;
   for (int rule = 4; rule < StoreFullRules; rule++) begin
-    stage_rule(indices[rule], StoreFullGroup, 60000, 16'h5000 + rule, key_of(build(flows[rule]), 0));
+    stage_rule(indices[rule], StoreFullGroup, 60000, 16'h5000 + rule,
+               key_of(build(flows[rule]), 0));
     rule_command(CMD_INSERT, 1'b1, error);
     expected_refusals++;
     check(error && model.table_full_seen == expected_refusals, $sformatf(
