@@ -849,3 +849,33 @@ Every test in ``dv/tests.list`` was run by ``.ci/run`` (``make test``) on a clea
      - every test
 
 The capacity trace differs between builds for the same seed (23,604 flows and a hit ratio of 0.8820 before the registered APB read path, 19,482 and 0.9026 under the coverage build). We expect that its generator shares a random stream with other testbench activity, but this has not been confirmed.
+
+The five tests ``store_full``, ``fill_slot``, ``held_update``, ``frag_merge_timeout`` and ``reset_access`` were added after that run. They and ``frag_miss_timeout`` were run with ``make test TESTS=... JOBS=3`` on their own, not in a full regression, and all six passed with every checker bound. Their figures:
+
+.. list-table::
+   :header-rows: 1
+   :widths: 50 20 30
+
+   * - Figure
+     - Value
+     - Test
+   * - inserts refused with ``TABLE_FULL``
+     - 3 of 3 into full rows
+     - ``store_full``
+   * - input stall cycles of a round, largest
+     - 2
+     - ``fill_slot``
+   * - updates committed with the result port held
+     - 12 of 12
+     - ``held_update``
+   * - rule update commit with a held result, largest
+     - 515 cycles
+     - ``held_update``
+   * - parked fragments that left with ``FRAG_TIMEOUT``
+     - 8
+     - ``frag_merge_timeout``
+   * - rising edges from ``rst_n`` to the completion of an access posted during reset
+     - 3 for a write, 4 for a read or a rule command, after all twelve resets
+     - ``reset_access``
+
+The two stall cycles of a ``fill_slot`` round match one forced install slot and one forced fill slot. The ports cannot show which slot was taken, so the cover points below are the evidence that the forced fill was reached.
