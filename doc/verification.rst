@@ -878,4 +878,4 @@ The five tests ``store_full``, ``fill_slot``, ``held_update``, ``frag_merge_time
      - 3 for a write, 4 for a read or a rule command, after all twelve resets
      - ``reset_access``
 
-The two stall cycles of a ``fill_slot`` round match one forced install slot and one forced fill slot. The ports cannot show which slot was taken, so the cover points below are the evidence that the forced fill was reached.
+The two stall cycles of a ``fill_slot`` round match one forced install slot and one forced fill slot. The ports cannot show which slot was taken, so only the ``forced_fill_slot`` cover point shows that the fill was forced.
