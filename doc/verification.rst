@@ -811,6 +811,36 @@ Four cover points of ``cal_fce_cover`` were not hit. Each can be reached and nee
 
 All other cover points were hit, including the other three corner cases (``stale_fill_dropped_insert`` 21 times, ``set_all_ways_pending`` 4,622 times, ``deleted_index_reused_in_scrub`` 756 times), ``forced_fragment_slot`` (4), ``tracker_full``, ``merge_pool_full``, ``forced_install_slot`` and ``apb_first_cycle_after_reset`` (37).
 
+We then ran the six tests below alone with ``make coverage COVERAGE_JOBS=3 TESTS=...`` (2,715 seconds, builds included, on a host with a load average of 20 to 36). All six passed and wrote data, and each of the four points was hit. The counts are per test, from its own data file.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 40 40 20
+
+   * - Cover point
+     - Test
+     - Count
+   * - ``command_table_full``
+     - ``store_full``
+     - 3
+   * - ``forced_fill_slot``
+     - ``fill_slot``
+     - 8
+   * - ``parked_series_timeout_in_tracker``
+     - ``frag_miss_timeout``
+     - 3
+   * - ``parked_series_timeout_in_tracker``
+     - ``frag_merge_timeout``
+     - 4
+   * - ``result_held_across_update``
+     - ``held_update``
+     - 12
+   * - ``apb_first_cycle_after_reset``
+     - ``reset_access``
+     - 8
+
+``frag_miss_timeout`` now passes and reaches corner case 4 on its own. In ``reset_access`` the eight writes posted during reset complete in the first cycle after the synchronized reset ends. The two ``STATUS`` reads complete one cycle later, in their second access cycle as every read does, and so do the two ``RULE_CMD`` writes, which the init sweep answers with ``BUSY`` after one wait cycle.
+
 Status
 ------
 
