@@ -90,7 +90,7 @@ model:
 synth:
 	FLOW_HOME=$(FLOW_HOME) $(PYTHON) syn/synth.py --top $(SYN_TOP) --work $(SYN_DIR)
 
-# The regression under line, branch and functional coverage, in its own build folder
+# The regression under line, branch, toggle and functional coverage, in its own build folder
 COVERAGE_JOBS ?= 3
 COVERAGE_FLAGS ?=
 

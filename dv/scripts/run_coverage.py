@@ -32,6 +32,12 @@ OPT_FAST = {level}
 OPT_GLOBAL = -O1
 """
 UNOPTIMIZED_BENCHES = {"tb_frag"}
+
+# Testbench files are left uninstrumented. Their cover properties and covergroups are still
+# counted, since coverage_off only removes line, branch and toggle points.
+COVERAGE_CONFIG = """`verilator_config
+coverage_off -file "dv/*"
+"""
 TOP_BENCH = "tb_fce"
 
 # Functional cover points are added to the benches that hold the engine.
@@ -74,7 +80,7 @@ def build(tb, jobs, toggle, log_dir):
     (mdir / "sim").unlink(missing_ok=True)
     options = WORK / ("opt_O0.mk" if tb in UNOPTIMIZED_BENCHES else "opt.mk")
     command = (["verilator"] + flags + ["-j", str(jobs), "-MAKEFLAGS", f"-f {options}",
-                                        "-f", f"dv/{tb}.f"] + extra
+                                        str(WORK / "coverage.vlt"), "-f", f"dv/{tb}.f"] + extra
                + ["--Mdir", str(mdir), "-o", "sim"])
     log = log_dir / ("build-" + tb.replace("/", "-") + ".log")
     start = time.monotonic()
@@ -117,20 +123,38 @@ def run(test, timeout, log_dir):
 
 
 # DATA FILE
+HEADER = "# SystemC::Coverage-3"
 POINT = re.compile(r"^C '(.*)' (\d+)\s*$")
+KINDS = {"line", "branch", "toggle", "user", "covergroup"}
+TOGGLE = re.compile(r"^(.+):(0->1|1->0)$")
+
+
+class DataError(Exception):
+    pass
 
 
 def read_points(path):
+    """Reads a Verilator coverage data file. Any line that is not a point is an error."""
     points = {}
-    for line in path.read_text(errors="replace").splitlines():
-        match = POINT.match(line)
-        if not match:
-            continue
-        fields = {}
-        for item in match.group(1).split("\x01")[1:]:
-            key, _, value = item.partition("\x02")
-            fields[key] = value
-        points[match.group(1)] = (fields, int(match.group(2)))
+    with path.open(errors="replace") as handle:
+        if handle.readline().rstrip("\n") != HEADER:
+            raise DataError(f"{path}: first line is not '{HEADER}'")
+        for number, line in enumerate(handle, 2):
+            if not line.strip():
+                continue
+            match = POINT.match(line)
+            if not match:
+                raise DataError(f"{path}:{number}: not a coverage point: {line[:100]!r}")
+            fields = {}
+            for item in match.group(1).split("\x01")[1:]:
+                key, separator, value = item.partition("\x02")
+                if not separator:
+                    raise DataError(f"{path}:{number}: field without a value: {item[:60]!r}")
+                fields[key] = value
+            kind = fields.get("t")
+            if kind not in KINDS and not fields.get("page", "").startswith("v_"):
+                raise DataError(f"{path}:{number}: unknown point type {kind!r}")
+            points[match.group(1)] = (fields, int(match.group(2)))
     return points
 
 
@@ -148,38 +172,67 @@ def percent(hit, total):
 
 EXCLUSION = re.compile(r"^(rtl/\S+\.sv):(\d+(?:-\d+)?)$")
 
+# Units of cal_fce that every run holding the top level must report
+ENGINE_UNITS = ["parser", "hash", "flow_cache", "miss_tracker", "rule_search", "update_ctrl",
+                "frag_table", "regs", "result_arb"]
 
-def report(points, unreachable, out):
+
+def kind_of(fields):
+    kind = fields.get("t")
+    page = fields.get("page", "")
+    for name in ("covergroup", "user", "toggle", "branch", "line"):
+        if kind == name or page.startswith("v_" + name):
+            return name
+    raise DataError(f"point of unknown type: {fields}")
+
+
+def report(points, unreachable, out, toggle_required):
     # Entries of the form file:lines in the unreachable list exclude RTL lines.
     excluded = defaultdict(set)
     for name, reason in unreachable.items():
         match = EXCLUSION.match(name)
         if match:
             excluded[match.group(1)] |= span_lines(match.group(2))
+
     # Instances of one module are merged, a point counts as hit in any of them.
     lines = defaultdict(lambda: defaultdict(int))
     branches = defaultdict(lambda: defaultdict(int))
     blocks = defaultdict(lambda: defaultdict(int))
+    toggles = defaultdict(lambda: defaultdict(lambda: [0, 0]))
     bins = {}
+    kinds_seen = set()
     for fields, count in points.values():
-        kind = fields.get("t")
+        kind = kind_of(fields)
+        kinds_seen.add(kind)
         path = fields.get("f", "")
+        page = fields.get("page", "")
+
         # A cover property is named by its module and label and a covergroup bin by its
         # path in the group, so a point counts as hit in any instance and any bench.
-        page = fields.get("page", "")
-        if kind == "covergroup" or page.startswith("v_covergroup"):
+        if kind == "covergroup":
             name = fields.get("h", "")
             bins[name] = bins.get(name, 0) + count
             continue
-        if kind == "user" or page.startswith("v_user"):
+        if kind == "user":
             name = page.partition("/")[2] + "." + fields.get("o", "")
             bins[name] = bins.get(name, 0) + count
             continue
+
         unit = unit_of(path)
         if unit is None:
             continue
-        spans = span_lines(fields.get("S", fields.get("l", "")))
+
+        # A toggle bit is covered once it has both risen and fallen.
+        if kind == "toggle":
+            match = TOGGLE.match(fields.get("o", ""))
+            if not match:
+                raise DataError(f"toggle point without a direction: {fields.get('o')!r}")
+            bit = (path, page.partition("/")[2], match.group(1))
+            toggles[unit][bit][0 if match.group(2) == "0->1" else 1] += count
+            continue
+
         # A point that lies wholly inside an excluded range of its file is left out.
+        spans = span_lines(fields.get("S", fields.get("l", "")))
         if spans and spans <= excluded.get(path, set()):
             continue
         if kind == "line":
@@ -190,8 +243,33 @@ def report(points, unreachable, out):
         if kind == "branch" or (kind == "line" and fields.get("o") in BRANCH_KINDS):
             branches[unit][(path, fields.get("l"), fields.get("n"), fields.get("o"))] += count
 
-    failed = False
-    print("Unit lines and branches, target {:.0f}%".format(TARGET), file=out)
+    # SECTIONS
+    # The top level holds every unit, so with it present a unit without points means the
+    # data is incomplete, not that the unit is covered.
+    missing = []
+    if "line" not in kinds_seen:
+        missing.append("no line points in the data")
+    if toggle_required and "toggle" not in kinds_seen:
+        missing.append("no toggle points in the data")
+    present = {unit for table in (lines, branches, toggles) for unit in table}
+    wanted = ENGINE_UNITS if "top" in present else [u for u, _ in UNITS if u in present]
+    for unit in wanted:
+        if unit not in lines:
+            missing.append(f"no line points for unit {unit}")
+        if unit in ENGINE_UNITS and unit not in branches:
+            missing.append(f"no branch points for unit {unit}")
+        if toggle_required and unit in ENGINE_UNITS and unit not in toggles:
+            missing.append(f"no toggle points for unit {unit}")
+    if "top" in present:
+        for kind, label in (("user", "cover property"), ("covergroup", "covergroup")):
+            if kind not in kinds_seen:
+                missing.append(f"no {label} points although the top level was run")
+    failed = bool(missing)
+    for text in missing:
+        print(f"FAIL coverage-data {text}", file=out)
+
+    # UNITS
+    print("Unit lines and branches, target {:.0f}%, toggle as measured".format(TARGET), file=out)
     for unit, _ in UNITS:
         if unit not in lines:
             continue
@@ -201,10 +279,16 @@ def report(points, unreachable, out):
         branch_pct = percent(branch_hit, len(branches[unit]))
         status = "PASS" if line_pct >= TARGET and branch_pct >= TARGET else "FAIL"
         failed |= status == "FAIL"
-        print(f"{status} coverage-{unit} lines {line_pct:.1f}% ({line_hit}/{len(lines[unit])})"
-              f" branches {branch_pct:.1f}% ({branch_hit}/{len(branches[unit])})", file=out)
+        text = (f"{status} coverage-{unit} lines {line_pct:.1f}% ({line_hit}/{len(lines[unit])})"
+                f" branches {branch_pct:.1f}% ({branch_hit}/{len(branches[unit])})")
+        if unit in toggles:
+            bits = toggles[unit].values()
+            both = sum(1 for rise, fall in bits if rise and fall)
+            text += f" toggle {percent(both, len(bits)):.1f}% ({both}/{len(bits)} bits)"
+        print(text, file=out)
 
-    # Every unhit block and branch goes to its own file, the largest blocks to the report.
+    # Every unhit block, branch and toggle bit goes to its own file, the largest blocks to the
+    # report. Bits that did not toggle both ways are grouped by signal.
     print("\nLargest uncovered blocks per unit", file=out)
     with (WORK / "uncovered.txt").open("w") as listing:
         for unit, _ in UNITS:
@@ -218,6 +302,16 @@ def report(points, unreachable, out):
             for (path, line, _, kind), count in sorted(branches[unit].items()):
                 if count == 0:
                     print(f"BRANCH {unit} {path}:{line} {kind}", file=listing)
+            signals = defaultdict(lambda: [0, 0])
+            for (path, module, bit), (rise, fall) in toggles[unit].items():
+                signal_name = re.sub(r"\[\d+\]$", "", bit)
+                signals[(path, module, signal_name)][1] += 1
+                if not (rise and fall):
+                    signals[(path, module, signal_name)][0] += 1
+            for (path, module, signal_name), (idle, width) in sorted(signals.items()):
+                if idle:
+                    print(f"TOGGLE {unit} {module}.{signal_name} {idle} of {width} bits",
+                          file=listing)
 
     print("\nExcluded lines", file=out)
     for name, reason in sorted(unreachable.items()):
@@ -237,6 +331,19 @@ def report(points, unreachable, out):
         if not EXCLUSION.match(name):
             print(f"UNREACHABLE {name}: {unreachable[name]}", file=out)
     return failed
+
+
+def shown(path):
+    return str(path.relative_to(ROOT)) if path.is_relative_to(ROOT) else str(path)
+
+
+def build_flags(folder, tb):
+    """The Verilator command line that built a bench, as Verilator recorded it."""
+    for path in (folder / "sim" / tb).glob("V*__verFiles.dat"):
+        for line in path.read_text(errors="replace").splitlines():
+            if line.startswith("C "):
+                return line
+    return ""
 
 
 class Lanes:
@@ -274,9 +381,12 @@ def main():
     parser.add_argument("--jobs", type=int, default=3)
     parser.add_argument("--timeout", type=float, default=1800.0)
     parser.add_argument("--filter", default="")
-    parser.add_argument("--toggle", action="store_true", help="add toggle coverage")
+    parser.add_argument("--toggle", action=argparse.BooleanOptionalAction, default=True,
+                        help="toggle coverage, on unless --no-toggle")
     parser.add_argument("--report-only", action="store_true", help="merge and report only")
     parser.add_argument("--work", help="build and data folder, build/coverage if not given")
+    parser.add_argument("--merge", action="append", default=[], metavar="FOLDER",
+                        help="also merge the tests of an earlier run's folder")
     options = parser.parse_args()
     global WORK
     if options.work:
@@ -289,6 +399,8 @@ def main():
     outcome_path = WORK / "outcomes.txt"
     start = time.monotonic()
     ok = True
+    all_tests = run_tests.read_table(ROOT / "dv" / "tests.list", 2)
+    tests = [test for test in all_tests if re.search(options.filter, test[0])]
     if not options.report_only:
         log_dir.mkdir(parents=True, exist_ok=True)
         data_dir.mkdir(parents=True, exist_ok=True)
@@ -296,12 +408,10 @@ def main():
             stale.unlink()
         merged.unlink(missing_ok=True)
         outcome_path.unlink(missing_ok=True)
+        (WORK / "coverage.vlt").write_text(COVERAGE_CONFIG)
         for name, level in (("opt.mk", "-O1"), ("opt_O0.mk", "-O0")):
             (WORK / name).write_text(OPT_MAKEFILE.format(sim_opt=ROOT / "dv" / "sim_opt.mk",
                                                          level=level))
-        tests = run_tests.read_table(ROOT / "dv" / "tests.list", 2)
-        if options.filter:
-            tests = [test for test in tests if re.search(options.filter, test[0])]
         known = {row[0] for row in run_tests.read_table(ROOT / "dv" / "known_failures.txt", 1)}
         durations = json.loads(durations_path.read_text()) if durations_path.exists() else {}
 
@@ -380,12 +490,50 @@ def main():
         print(f"MEASURE coverage_run_seconds {time.monotonic() - start:.0f}")
 
     # A known failure still drives the design, so its data is kept. An unexpected failure is
-    # left out. With --report-only the tests recorded so far are merged.
-    statuses = dict(line.split() for line in outcome_path.read_text().splitlines()
-                    if line.strip()) if outcome_path.exists() else {}
-    inputs = [str(data_dir / f"{name}.dat") for name, status in sorted(statuses.items())
-              if status in ("PASS", "KNOWN") and (data_dir / f"{name}.dat").exists()]
-    ok = ok and "FAIL" not in statuses.values()
+    # left out and fails the run, and a test with no data is named. With --report-only the
+    # tests recorded so far are merged, and --merge adds the tests of earlier runs that this
+    # run did not repeat.
+    folders = [WORK] + [Path(folder).resolve() for folder in options.merge]
+    bench_of = {test[0]: test[1] for test in all_tests}
+    chosen = {}
+    for folder in reversed(folders):
+        path = folder / "outcomes.txt"
+        if not path.exists():
+            print(f"FAIL coverage, no {path} to merge")
+            ok = False
+            continue
+        for line in path.read_text().splitlines():
+            if line.strip():
+                name, status = line.split()[:2]
+                chosen[name] = (folder, status)
+
+    inputs = []
+    notes = []
+    for name, (folder, status) in sorted(chosen.items()):
+        data = folder / "data" / f"{name}.dat"
+        where = shown(data)
+        if name not in bench_of:
+            ok = False
+            notes.append(f"FAIL {name} is not in dv/tests.list, {where} left out")
+        elif status == "FAIL":
+            ok = False
+            notes.append(f"FAIL {name} failed under coverage, {where} left out")
+        elif not data.exists():
+            if status == "PASS":
+                ok = False
+            notes.append(f"{status} {name} wrote no data file, nothing merged")
+        elif options.toggle and "--coverage-toggle" not in build_flags(folder, bench_of[name]):
+            ok = False
+            notes.append(f"FAIL {name} was built without toggle coverage, {where} left out")
+        else:
+            inputs.append(str(data))
+            notes.append(f"MERGED {name} {status} {where}")
+    for test in all_tests if options.merge else tests:
+        if test[0] not in chosen:
+            ok = False
+            notes.append(f"FAIL {test[0]} was not run, no data")
+    for text in notes:
+        print(text)
     if not inputs:
         print("FAIL coverage, no coverage data written")
         return 1
@@ -394,13 +542,21 @@ def main():
                    cwd=ROOT, stdout=subprocess.DEVNULL)
 
     if not merged.exists():
-        print(f"FAIL coverage, {merged.relative_to(ROOT)} is missing")
+        print(f"FAIL coverage, {shown(merged)} is missing")
         return 1
     unreachable = {row[0]: " ".join(row[1:])
                    for row in run_tests.read_table(ROOT / "dv" / "cover_unreachable.txt", 1)}
     report_path = WORK / "report.txt"
     with report_path.open("w") as out:
-        failed = report(read_points(merged), unreachable, out)
+        print("Data files", file=out)
+        for text in notes:
+            print(text, file=out)
+        print(file=out)
+        try:
+            failed = report(read_points(merged), unreachable, out, options.toggle)
+        except DataError as error:
+            failed = True
+            print(f"FAIL coverage-data {error}", file=out)
     print(report_path.read_text(), end="")
     print(f"MEASURE coverage_total_seconds {time.monotonic() - start:.0f}")
     return 1 if failed or not ok else 0
