@@ -712,7 +712,7 @@ The time of the added mutants was not measured end to end. A ``make mutants-chec
 Coverage
 --------
 
-``make coverage`` builds every testbench of ``dv/tests.list`` once with ``--coverage-line --coverage-user`` in ``build/coverage/``, runs its tests with the same pass rule as ``make test``, merges the data files with ``verilator_coverage --write`` and reports from ``build/coverage/merged.dat``. ``COVERAGE_FLAGS=--toggle`` adds toggle coverage and ``TESTS`` selects tests as for ``make test``. The run stays within ``COVERAGE_JOBS`` (3) cores:
+``make coverage`` builds every testbench of ``dv/tests.list`` once with ``--coverage-line --coverage-user --coverage-toggle`` in ``build/coverage/``, runs its tests with the same pass rule as ``make test``, merges the data files with ``verilator_coverage --write`` and reports from ``build/coverage/merged.dat``. ``COVERAGE_FLAGS=--no-toggle`` leaves toggle coverage out and ``TESTS`` selects tests as for ``make test``. The files under ``dv/`` are marked ``coverage_off`` in a Verilator configuration file, so only the RTL gets line, branch and toggle points, while the cover properties and covergroups of the bound checkers are still counted. The run stays within ``COVERAGE_JOBS`` (3) cores:
 
 * ``tb_fce`` is built first, on all but one core, while the unit testbenches build and run one at a time on the remaining core;
 * each testbench's tests start as soon as it is built, longest first once a run has recorded their times;
@@ -720,9 +720,13 @@ Coverage
 
 ``tb_frag`` is the exception because its model is one large C++ file, which had not finished compiling after 40 minutes at ``-O1`` on the loaded host, while its tests are short. The parser and rule search benches must stay optimized, as their tests run one to two orders of magnitude longer at ``-O0`` (``parser_unit_seed2`` ran for more than 13 minutes against 3.7 seconds in ``make test``).
 
-The data of a test that passes or is listed in ``dv/known_failures.txt`` is merged. A test that fails otherwise fails the run and its data is left out. Note that a test that ends in ``$stop`` writes no data file, which is the case for every known failure of ``tb_fce``. ``--report-only`` merges the data of the tests recorded so far and reports it, and ``--work`` selects another build folder.
+The data of a test that passes, or that fails and is listed in ``dv/known_failures.txt``, is merged. The report begins with one line per test that names its data file and says whether it was merged. A test that fails otherwise, passes without writing a data file, or was selected and not run fails the run, and its data is left out. A known failure that ends in ``$stop`` writes no data file, and the report says so. ``--report-only`` merges the data of the tests recorded so far and reports it, and ``--work`` selects another build folder. ``--merge <folder>`` adds the tests of an earlier run that the current run did not repeat, so new tests can be measured without running the whole regression again. The merged report then requires every test of ``dv/tests.list``.
 
-A unit is a group of RTL files (``cal_parser*``, ``cal_hash*``, ``cal_flow_cache`` and ``cal_cache_*``, ``cal_miss_tracker`` and ``cal_tracker_*``, ``cal_rule_search`` and ``cal_search_*``, ``cal_update_*``, ``cal_frag_*``, ``cal_regs``, ``cal_result_arb``, ``cal_fce``, the RAM and reset wrappers, and ``cal_pkg``). The instances of one module are merged. A line counts as covered when a line point that spans it was hit, and a branch is every ``if``, ``else``, ``case`` and conditional operator arm. A unit passes at 90% of both. The report lists the five largest uncovered blocks of each unit, and ``build/coverage/uncovered.txt`` every uncovered block and branch. An exclusion is a ``file:lines`` entry in ``dv/cover_unreachable.txt`` with its reason, and the report prints it as EXCLUDED. Each cover point is printed on its own line with its count from the merged file, as HIT, MISS or UNREACHABLE.
+The report fails when the merged data file is incomplete. Every line must parse as a coverage point, and when the top level was run, each of the nine units of ``cal_fce`` must have line, branch and toggle points and the cover module must have cover property and covergroup points. With ``--toggle`` (the default) every merged test must come from a build whose recorded Verilator command has ``--coverage-toggle``.
+
+A unit is a group of RTL files (``cal_parser*``, ``cal_hash*``, ``cal_flow_cache`` and ``cal_cache_*``, ``cal_miss_tracker`` and ``cal_tracker_*``, ``cal_rule_search`` and ``cal_search_*``, ``cal_update_*``, ``cal_frag_*``, ``cal_regs``, ``cal_result_arb``, ``cal_fce``, the RAM and reset wrappers, and ``cal_pkg``). The instances of one module are merged. A line counts as covered when a line point that spans it was hit, and a branch is every ``if``, ``else``, ``case`` and conditional operator arm. A unit passes at 90% of both. A toggle bit counts as covered when it has both risen and fallen. Toggle coverage has no target. Verilator leaves out of toggle coverage every signal or array of more than 256 bits (its ``--coverage-max-width`` default), which includes the header, key and parser result buses and the RAM arrays.
+
+The report lists the five largest uncovered blocks of each unit, and ``build/coverage/uncovered.txt`` every uncovered block and branch and every signal with bits that did not toggle both ways. An exclusion is a ``file:lines`` entry in ``dv/cover_unreachable.txt`` with its reason, and the report prints it as EXCLUDED. Each cover point is printed on its own line with its count from the merged file, as HIT, MISS or UNREACHABLE.
 
 Coverage results
 ~~~~~~~~~~~~~~~~
