@@ -72,16 +72,42 @@ def unit_of(path):
     return None
 
 
-def build(tb, jobs, toggle, log_dir):
+def changed_sources(folder, tb):
+    """Sources whose size or time differs from what Verilator recorded when it built the bench."""
+    changed = []
+    for path in (folder / "sim" / tb).glob("V*__verFiles.dat"):
+        for line in path.read_text(errors="replace").splitlines():
+            fields = line.split()
+            if not line.startswith("S ") or len(fields) < 8:
+                continue
+            source = Path(fields[-1].strip('"'))
+            source = source if source.is_absolute() else ROOT / source
+            if not source.exists() or (source.stat().st_size, int(source.stat().st_mtime)) \
+                    != (int(fields[1]), int(fields[5])):
+                changed.append(shown(source))
+    return changed
+
+
+def build(tb, jobs, toggle, log_dir, resume=False):
     extra = COVER_SOURCES.get(tb.split("/")[-1], [])
     flags = SIM_FLAGS + (["--coverage-toggle"] if toggle else [])
     mdir = WORK / "sim" / tb
     mdir.mkdir(parents=True, exist_ok=True)
-    (mdir / "sim").unlink(missing_ok=True)
     options = WORK / ("opt_O0.mk" if tb in UNOPTIMIZED_BENCHES else "opt.mk")
     command = (["verilator"] + flags + ["-j", str(jobs), "-MAKEFLAGS", f"-f {options}",
                                         str(WORK / "coverage.vlt"), "-f", f"dv/{tb}.f"] + extra
                + ["--Mdir", str(mdir), "-o", "sim"])
+
+    # A resumed run keeps a finished bench built with the same coverage flags, and names the
+    # sources that changed after it was built.
+    if resume and (mdir / "sim").exists():
+        recorded = build_flags(WORK, tb).removeprefix("C ").strip('"').split()
+        if all(flag in recorded for flag in flags):
+            changed = changed_sources(WORK, tb)
+            print(f"REUSE {tb}" + (f", changed since its build: {' '.join(changed)}"
+                                   if changed else ""), flush=True)
+            return None
+    (mdir / "sim").unlink(missing_ok=True)
     log = log_dir / ("build-" + tb.replace("/", "-") + ".log")
     start = time.monotonic()
     with log.open("w") as handle:
@@ -384,6 +410,8 @@ def main():
     parser.add_argument("--toggle", action=argparse.BooleanOptionalAction, default=True,
                         help="toggle coverage, on unless --no-toggle")
     parser.add_argument("--report-only", action="store_true", help="merge and report only")
+    parser.add_argument("--resume", action="store_true",
+                        help="keep the results so far, run the other tests, reuse built benches")
     parser.add_argument("--work", help="build and data folder, build/coverage if not given")
     parser.add_argument("--merge", action="append", default=[], metavar="FOLDER",
                         help="also merge the tests of an earlier run's folder")
@@ -401,13 +429,19 @@ def main():
     ok = True
     all_tests = run_tests.read_table(ROOT / "dv" / "tests.list", 2)
     tests = [test for test in all_tests if re.search(options.filter, test[0])]
+    selected = list(tests)
     if not options.report_only:
         log_dir.mkdir(parents=True, exist_ok=True)
         data_dir.mkdir(parents=True, exist_ok=True)
-        for stale in data_dir.glob("*.dat"):
-            stale.unlink()
         merged.unlink(missing_ok=True)
-        outcome_path.unlink(missing_ok=True)
+        if options.resume:
+            statuses = dict(line.split()[:2] for line in outcome_path.read_text().splitlines()
+                            if line.strip()) if outcome_path.exists() else {}
+            tests = [test for test in tests if statuses.get(test[0]) not in ("PASS", "KNOWN")]
+        else:
+            for stale in data_dir.glob("*.dat"):
+                stale.unlink()
+            outcome_path.unlink(missing_ok=True)
         (WORK / "coverage.vlt").write_text(COVERAGE_CONFIG)
         for name, level in (("opt.mk", "-O1"), ("opt_O0.mk", "-O0")):
             (WORK / name).write_text(OPT_MAKEFILE.format(sim_opt=ROOT / "dv" / "sim_opt.mk",
@@ -451,7 +485,7 @@ def main():
         def top_lane(pool):
             if not top_cores:
                 return
-            error = build(TOP_BENCH, options.jobs, options.toggle, log_dir)
+            error = build(TOP_BENCH, options.jobs, options.toggle, log_dir, options.resume)
             for future in [pool.submit(run_one, test, error) for test in ordered(TOP_BENCH)]:
                 future.result()
             lanes.finish("top")
@@ -462,7 +496,7 @@ def main():
                     continue
                 lanes.take("unit")
                 try:
-                    error = build(tb, 1, options.toggle, log_dir)
+                    error = build(tb, 1, options.toggle, log_dir, options.resume)
                 finally:
                     lanes.release("unit")
                 for test in ordered(tb):
@@ -524,11 +558,11 @@ def main():
             notes.append(f"{status} {name} wrote no data file, nothing merged")
         elif options.toggle and "--coverage-toggle" not in build_flags(folder, bench_of[name]):
             ok = False
-            notes.append(f"FAIL {name} was built without toggle coverage, {where} left out")
+            notes.append(f"FAIL {name} has no record of a build with toggle coverage, {where} left out")
         else:
             inputs.append(str(data))
             notes.append(f"MERGED {name} {status} {where}")
-    for test in all_tests if options.merge else tests:
+    for test in all_tests if options.merge else selected:
         if test[0] not in chosen:
             ok = False
             notes.append(f"FAIL {test[0]} was not run, no data")
