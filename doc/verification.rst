@@ -739,7 +739,7 @@ Coverage
 
 ``tb_frag`` is the exception because its model is one large C++ file, which had not finished compiling after 40 minutes at ``-O1`` on the loaded host, while its tests are short. The parser and rule search benches must stay optimized, as their tests run one to two orders of magnitude longer at ``-O0`` (``parser_unit_seed2`` ran for more than 13 minutes against 3.7 seconds in ``make test``).
 
-The data of a test that passes, or that fails and is listed in ``dv/known_failures.txt``, is merged. The report begins with one line per test that names its data file and says whether it was merged. A test that fails otherwise, passes without writing a data file, or was selected and not run fails the run, and its data is left out. A known failure that ends in ``$stop`` writes no data file, and the report says so. ``--report-only`` merges the data of the tests recorded so far and reports it, and ``--work`` selects another build folder. ``--merge <folder>`` adds the tests of an earlier run that the current run did not repeat, so new tests can be measured without running the whole regression again. The merged report then requires every test of ``dv/tests.list``.
+The data of a test that passes, or that fails and is listed in ``dv/known_failures.txt``, is merged. The report begins with one line per test that names its data file and says whether it was merged. A test that fails otherwise, passes without writing a data file, or was selected and not run fails the run, and its data is left out. A known failure that ends in ``$stop`` writes no data file, and the report says so. ``--report-only`` merges the data of the tests recorded so far and reports it, and ``--work`` selects another build folder. ``--resume`` keeps the results already recorded in the build folder, runs only the selected tests that have not passed, and reuses a built testbench whose recorded Verilator command has the same coverage flags, naming any source that changed after that build. ``--merge <folder>`` adds the tests of an earlier run that the current run did not repeat, so new tests can be measured without running the whole regression again. The merged report then requires every test of ``dv/tests.list``.
 
 The report fails when the merged data file is incomplete. Every line must parse as a coverage point, and when the top level was run, each of the nine units of ``cal_fce`` must have line, branch and toggle points and the cover module must have cover property and covergroup points. With ``--toggle`` (the default) every merged test must come from a build whose recorded Verilator command has ``--coverage-toggle``.
 
