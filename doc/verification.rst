@@ -750,70 +750,306 @@ The report lists the five largest uncovered blocks of each unit, and ``build/cov
 Coverage results
 ~~~~~~~~~~~~~~~~
 
-These figures come from one run of ``make coverage`` (``COVERAGE_JOBS=3``) on a host shared with seven other builds, load average about 20 on 8 cores. It took 2,742 seconds, builds included, after ``tb_fce`` had been built in an earlier run of the same target (2,032 seconds on two cores). The report merges the data of 87 tests. The run was not one complete regression:
+The release RTL has not been measured in one pass. We started ``make coverage COVERAGE_JOBS=2`` with toggle coverage on a host whose load average rose from 10 to 34 on 8 cores while synthesis, a layout and other testbench builds ran. In the 98 minutes it was given:
 
-* the seven tests ``parser_unit_*`` and ``search_capacity_*`` were stopped, because that run built the unit benches at ``-O0`` and they would have taken hours. The script now builds them at ``-O1``. The seven tests were then run with ``--work build/coverage_units`` in 992 seconds, builds included (``parser_unit_*`` 26 to 59 seconds, ``search_capacity_*`` 41 to 49 seconds), and passed, and their data is merged into the figures below;
-* ``fce_frag_dense``, ``fce_frag_miss_timeout`` and ``fce_frag_tunnel`` failed as listed in ``dv/known_failures.txt`` and wrote no data;
-* the run used the cover module from before its per-value points became covergroup bins, so the exception code, profile with RSS field and profile with frame kind points were counted as one point each and each of these three points was hit, which does not show that every value was.
+* ``tb_cache`` (567 s to build), ``tb_frag`` (485 s) and ``tb_parser`` (2,319 s) were built and their 30 tests passed;
+* the instrumented ``tb_fce`` verilated in 12 minutes, but gcc had not finished its largest model file after a further 85 minutes, at about a third of a core, so no test of the top level ran in this build;
+* ``tb_search``, ``tb_tracker`` and the RAM and parser model benches were not built. We stopped their lane at the ``tb_search`` compile to leave the cores to the ``tb_fce`` build, and stopped that build when it could no longer finish in time.
 
-Every other test passed with all checkers bound, the new ones included.
+The six top-level tests written for the four cover points that the previous run left unhit (``fce_store_full``, ``fce_fill_slot``, ``fce_held_update``, ``fce_frag_merge_timeout``, ``fce_reset_access``, and ``fce_frag_miss_timeout`` again) were run under ``make coverage`` in a build folder of their own, from a ``tb_fce`` build without toggle coverage, and all six passed. The figures below come from ``--report-only --no-toggle`` with ``--merge`` of the two build folders. It merged these 36 data files and named the other 61 tests of ``dv/tests.list`` as not run, so the report fails. Toggle figures exist only for the units that the three unit benches instrument, and come from their 30 tests.
 
 .. list-table::
    :header-rows: 1
-   :widths: 30 35 35
+   :widths: 25 25 25 25
 
    * - Unit
      - Lines
      - Branches
+     - Toggle bits
    * - parser
      - 100% (233 of 233)
      - 100% (121 of 121)
+     - 86.6% (19,409 of 22,418)
    * - hash
      - 100% (59 of 59)
-     - 100% (49 of 49)
+     - 98.0% (48 of 49)
+     - not measured
    * - flow cache
-     - 100% (196 of 196)
-     - 99.2% (235 of 237)
+     - 99.0% (204 of 206)
+     - 97.9% (235 of 240)
+     - 92.7% (8,969 of 9,676)
    * - miss tracker
      - 100% (93 of 93)
-     - 100% (89 of 89)
+     - 97.8% (87 of 89)
+     - not measured
    * - rule search
      - 100% (223 of 223)
-     - 100% (135 of 135)
+     - 98.5% (133 of 135)
+     - not measured
    * - update controller
-     - 96.7% (207 of 214)
-     - 96.4% (185 of 192)
+     - 85.6% (185 of 216)
+     - 85.1% (165 of 194)
+     - not measured
    * - fragment table
-     - 100% (163 of 163)
-     - 98.5% (201 of 204)
+     - 100% (194 of 194)
+     - 98.4% (254 of 258)
+     - 94.7% (5,188 of 5,477)
    * - registers
-     - 100% (83 of 83)
-     - 100% (75 of 75)
+     - 91.6% (87 of 95)
+     - 92.6% (75 of 81)
+     - not measured
    * - result arbiter
      - 100% (33 of 33)
      - 100% (32 of 32)
+     - 84.7% (637 of 752)
    * - top level
      - 100% (14 of 14)
      - no branches
+     - not measured
    * - RAM and reset wrappers
-     - 100% (33 of 33)
-     - 100% (22 of 22)
+     - 100% (29 of 29)
+     - 100% (14 of 14)
+     - 98.5% (389 of 395)
 
-Three constant functions are excluded in ``dv/cover_unreachable.txt``, because they run only at elaboration: ``pick_macro`` in ``cal_sram_sp`` and ``cal_regfile``, and ``hash_taps`` in ``cal_search_hash``.
+The three constant functions excluded in ``dv/cover_unreachable.txt`` run only at elaboration: ``pick_macro`` in ``cal_sram_sp`` and ``cal_regfile``, and ``hash_taps`` in ``cal_search_hash``. Verilator leaves every signal wider than 256 bits out of toggle coverage, so the toggle figures say nothing about the header, key and parser result buses.
 
-The remaining gaps are these:
+The update controller is under target at 85.6% of lines and 85.1% of branches. Its largest gaps are the relocation moves, the plan in ``cal_update_reloc`` (lines 194 to 204) and the action fix-up in ``cal_update_ctrl`` (lines 324 to 332 and 499 to 500), which only ``tb_search`` reaches. Neither ``tb_search`` nor the rule update and capacity tests of ``tb_fce`` ran. The registers reach 91.6% and 92.6% from the six new tests alone, and the counter writes and the ID and port configuration reads that they miss belong to the ``counters_*`` tests. In the previous run, on the RTL before the last timing changes, every unit was at 96.4% or more of lines and branches with 87 tests.
 
-* ``cal_update_reloc`` lines 55 to 61 are the arms of the ``case`` in the function ``read_schedule``. The function's entry was hit 34 times and relocations with one and two moves were covered, so the arms did run. We take this as a limit of Verilator's counting for a ``case`` inside a function and not as a test gap.
+The remaining uncovered lines and branches of the measured units are these:
+
+* ``cal_flow_cache`` lines 456 and 457 decide a re-own at D. The cache unit testbench's tracker stand-in has no predecessors, so only the top level reaches it, and its tests that re-own (``zipf_order``, ``set_conflict``, ``coh_*``) did not run.
 * Five ``else`` arms are the saturation of wait counters: ``fill_wait_q`` in ``cal_cache_maint``, ``wait_q`` in ``cal_cache_scrub``, and ``sweep_wait_q``, ``wb_wait_q`` and ``release_wait_q`` in ``cal_frag_table``. A wait that reaches its force age raises a forced slot, which serves it long before the counter reaches all ones.
+* The other unhit branches (``cal_cache_scrub`` line 169, ``cal_flow_cache`` line 652, ``cal_frag_table`` line 482, one each in the hash, miss tracker and rule search) belong to top-level or unit tests that did not run in this one. In the previous run these units missed only the saturation arms. They are listed in ``build/coverage_merged/uncovered.txt``.
 
-Four cover points of ``cal_fce_cover`` were not hit. Each can be reached and needs a test:
+The arms of the ``case`` in the function ``read_schedule`` of ``cal_update_reloc`` (lines 58 to 64) count 0 while the function's entry counts 6. The previous run showed the same with one and two moves covered, so we take it as a limit of Verilator's counting for a ``case`` inside a function. This has not been confirmed.
 
-* ``command_table_full``, an insert refused with ``STATUS_TABLE_FULL``;
-* ``forced_fill_slot``, a fill that waits ``MAINT_FORCE_AGE`` cycles for a free slot;
-* ``parked_series_timeout_in_tracker`` (corner case 4), which ``fce_frag_miss_timeout`` is written for, but that test fails and writes no data;
-* ``result_held_across_update``, ``res_ready`` held low from before the scrub starts until the update commits.
+Cover point counts
+~~~~~~~~~~~~~~~~~~
 
-All other cover points were hit, including the other three corner cases (``stale_fill_dropped_insert`` 21 times, ``set_all_ways_pending`` 4,622 times, ``deleted_index_reused_in_scrub`` 756 times), ``forced_fragment_slot`` (4), ``tracker_full``, ``merge_pool_full``, ``forced_install_slot`` and ``apb_first_cycle_after_reset`` (37).
+Every cover point and covergroup bin of the merged data is listed below with its count, as the report prints it. The four points that the previous run left unhit are now hit: ``command_table_full`` (3), ``forced_fill_slot`` (8), ``parked_series_timeout_in_tracker`` (7) and ``result_held_across_update`` (12). Every bin counted 0 is missed because the test meant to reach it, named in the list of cover points above, did not run in this measurement. No bin is listed as unreachable.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 70 30
+
+   * - Cover point or bin
+     - Count
+   * - ``cal_fce_cover.apb_error``
+     - 52
+   * - ``cal_fce_cover.apb_first_cycle_after_reset``
+     - 8
+   * - ``cal_fce_cover.apb_wait_state``
+     - 105,330
+   * - ``cal_fce_cover.command_busy_init``
+     - 2
+   * - ``cal_fce_cover.command_busy_update``
+     - 0
+   * - ``cal_fce_cover.command_table_full``
+     - 3
+   * - ``cal_fce_cover.deleted_index_reused_in_scrub``
+     - 0
+   * - ``cal_fce_cover.eviction``
+     - 0
+   * - ``cal_fce_cover.forced_fill_slot``
+     - 8
+   * - ``cal_fce_cover.forced_fragment_slot``
+     - 0
+   * - ``cal_fce_cover.forced_install_slot``
+     - 127
+   * - ``cal_fce_cover.fragment_timeout_at_port``
+     - 14
+   * - ``cal_fce_cover.header_stalled``
+     - 5,022
+   * - ``cal_fce_cover.merge``
+     - 256
+   * - ``cal_fce_cover.merge_pool_full``
+     - 0
+   * - ``cal_fce_cover.parked_series_timeout_in_tracker``
+     - 7
+   * - ``cal_fce_cover.reset_in_traffic``
+     - 7
+   * - ``cal_fce_cover.reset_in_update``
+     - 4
+   * - ``cal_fce_cover.reset_with_result_held``
+     - 4
+   * - ``cal_fce_cover.result_held_across_update``
+     - 12
+   * - ``cal_fce_cover.result_stalled``
+     - 11,970
+   * - ``cal_fce_cover.rss_shadow_write_refused``
+     - 0
+   * - ``cal_fce_cover.set_all_ways_pending``
+     - 0
+   * - ``cal_fce_cover.stale_fill_dropped_delete``
+     - 0
+   * - ``cal_fce_cover.stale_fill_dropped_insert``
+     - 0
+   * - ``cal_fce_cover.tracker_full``
+     - 6,353
+   * - ``cal_fce_frag_sva.frag_bypass_c``
+     - 18
+   * - ``cal_fce_frag_sva.frag_tag_c``
+     - 11
+   * - ``cal_fce_frag_sva.frag_wb_blocked_c``
+     - 0
+   * - ``cal_fce_sva.apb_error_c``
+     - 52
+   * - ``cal_fce_sva.apb_wait_c``
+     - 105,330
+   * - ``cal_fce_sva.hdr_stall_c``
+     - 5,022
+   * - ``cal_fce_sva.res_stall_c``
+     - 11,970
+   * - ``cal_frag_park_sva.park_pick_cover``
+     - 1,312
+   * - ``cal_frag_table_sva.frag_hold_follows_pipe``
+     - 433
+   * - ``cal_frag_table_sva.frag_state_forward_cover``
+     - 3,207
+   * - ``cal_frag_table_sva.frag_wb_drop_cover``
+     - 5
+   * - ``cal_frag_table_sva.frag_wb_forced_cover``
+     - 0
+   * - ``cal_result_arb_sva.arb_release_taken_c``
+     - 18
+   * - ``cal_result_arb_sva.arb_wb_blocked_c``
+     - 0
+   * - ``cal_result_arb_sva.arb_wb_c``
+     - 11
+   * - ``cal_update_ctrl_sva.update_direct_insert``
+     - 618
+   * - ``cal_update_ctrl_sva.update_one_move``
+     - 0
+   * - ``cal_update_ctrl_sva.update_two_moves``
+     - 0
+   * - ``exception_cg.code.value[0]``
+     - 8,015
+   * - ``exception_cg.code.value[10]``
+     - 14
+   * - ``exception_cg.code.value[1]``
+     - 2
+   * - ``exception_cg.code.value[2]``
+     - 0
+   * - ``exception_cg.code.value[3]``
+     - 0
+   * - ``exception_cg.code.value[4]``
+     - 0
+   * - ``exception_cg.code.value[5]``
+     - 0
+   * - ``exception_cg.code.value[6]``
+     - 0
+   * - ``exception_cg.code.value[7]``
+     - 0
+   * - ``exception_cg.code.value[8]``
+     - 0
+   * - ``exception_cg.code.value[9]``
+     - 0
+   * - ``frame_cg.ipv6.set``
+     - 4,154
+   * - ``frame_cg.non_ip.set``
+     - 0
+   * - ``frame_cg.nvgre.set``
+     - 0
+   * - ``frame_cg.profile.auto_0``
+     - 12,331
+   * - ``frame_cg.profile.auto_1``
+     - 0
+   * - ``frame_cg.profile.auto_2``
+     - 300
+   * - ``frame_cg.profile.auto_3``
+     - 0
+   * - ``frame_cg.profile_ipv6.auto_0_x_set``
+     - 4,060
+   * - ``frame_cg.profile_ipv6.auto_1_x_set``
+     - 0
+   * - ``frame_cg.profile_ipv6.auto_2_x_set``
+     - 94
+   * - ``frame_cg.profile_ipv6.auto_3_x_set``
+     - 0
+   * - ``frame_cg.profile_non_ip.auto_0_x_set``
+     - 0
+   * - ``frame_cg.profile_non_ip.auto_1_x_set``
+     - 0
+   * - ``frame_cg.profile_non_ip.auto_2_x_set``
+     - 0
+   * - ``frame_cg.profile_non_ip.auto_3_x_set``
+     - 0
+   * - ``frame_cg.profile_nvgre.auto_0_x_set``
+     - 0
+   * - ``frame_cg.profile_nvgre.auto_1_x_set``
+     - 0
+   * - ``frame_cg.profile_nvgre.auto_2_x_set``
+     - 0
+   * - ``frame_cg.profile_nvgre.auto_3_x_set``
+     - 0
+   * - ``frame_cg.profile_vxlan.auto_0_x_set``
+     - 0
+   * - ``frame_cg.profile_vxlan.auto_1_x_set``
+     - 0
+   * - ``frame_cg.profile_vxlan.auto_2_x_set``
+     - 0
+   * - ``frame_cg.profile_vxlan.auto_3_x_set``
+     - 0
+   * - ``frame_cg.vxlan.set``
+     - 0
+   * - ``profile_rss_cg.inner.set``
+     - 165
+   * - ``profile_rss_cg.ipv4.set``
+     - 8,208
+   * - ``profile_rss_cg.ipv6.set``
+     - 8,208
+   * - ``profile_rss_cg.profile.auto_0``
+     - 8,043
+   * - ``profile_rss_cg.profile.auto_1``
+     - 0
+   * - ``profile_rss_cg.profile.auto_2``
+     - 165
+   * - ``profile_rss_cg.profile.auto_3``
+     - 0
+   * - ``profile_rss_cg.profile_inner.auto_0_x_set``
+     - 0
+   * - ``profile_rss_cg.profile_inner.auto_1_x_set``
+     - 0
+   * - ``profile_rss_cg.profile_inner.auto_2_x_set``
+     - 165
+   * - ``profile_rss_cg.profile_inner.auto_3_x_set``
+     - 0
+   * - ``profile_rss_cg.profile_ipv4.auto_0_x_set``
+     - 8,043
+   * - ``profile_rss_cg.profile_ipv4.auto_1_x_set``
+     - 0
+   * - ``profile_rss_cg.profile_ipv4.auto_2_x_set``
+     - 165
+   * - ``profile_rss_cg.profile_ipv4.auto_3_x_set``
+     - 0
+   * - ``profile_rss_cg.profile_ipv6.auto_0_x_set``
+     - 8,043
+   * - ``profile_rss_cg.profile_ipv6.auto_1_x_set``
+     - 0
+   * - ``profile_rss_cg.profile_ipv6.auto_2_x_set``
+     - 165
+   * - ``profile_rss_cg.profile_ipv6.auto_3_x_set``
+     - 0
+   * - ``profile_rss_cg.profile_tcp_4tuple.auto_0_x_set``
+     - 8,043
+   * - ``profile_rss_cg.profile_tcp_4tuple.auto_1_x_set``
+     - 0
+   * - ``profile_rss_cg.profile_tcp_4tuple.auto_2_x_set``
+     - 165
+   * - ``profile_rss_cg.profile_tcp_4tuple.auto_3_x_set``
+     - 0
+   * - ``profile_rss_cg.profile_udp_4tuple.auto_0_x_set``
+     - 8,043
+   * - ``profile_rss_cg.profile_udp_4tuple.auto_1_x_set``
+     - 0
+   * - ``profile_rss_cg.profile_udp_4tuple.auto_2_x_set``
+     - 0
+   * - ``profile_rss_cg.profile_udp_4tuple.auto_3_x_set``
+     - 0
+   * - ``profile_rss_cg.tcp_4tuple.set``
+     - 8,208
+   * - ``profile_rss_cg.udp_4tuple.set``
+     - 8,043
 
 Status
 ------

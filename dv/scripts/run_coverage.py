@@ -527,7 +527,9 @@ def main():
     # left out and fails the run, and a test with no data is named. With --report-only the
     # tests recorded so far are merged, and --merge adds the tests of earlier runs that this
     # run did not repeat.
-    folders = [WORK] + [Path(folder).resolve() for folder in options.merge]
+    folders = [Path(folder).resolve() for folder in options.merge]
+    if outcome_path.exists() or not folders:
+        folders.insert(0, WORK)
     bench_of = {test[0]: test[1] for test in all_tests}
     chosen = {}
     for folder in reversed(folders):

@@ -77,7 +77,7 @@ make lint test elab
 | ``make mutants-check`` | the rows of the units in ``MUTANT_UNITS``, one PASS, FAIL or KNOWN line a row, run by ``.ci/run`` |
 | ``make mutants-prove`` | the eqy proofs of the mutation rows noted as equivalent, outside CI |
 | ``make formal`` | SymbiYosys proofs of the control invariants of the small units in ``dv/formal``, one PASS or FAIL line a proof, outside CI |
-| ``make coverage`` | the regression with Verilator line and functional coverage in its own build folder, reported per unit and per cover bin, outside CI |
+| ``make coverage`` | the regression with Verilator line, toggle and functional coverage in its own build folder, reported per unit and per cover bin, outside CI |
 
 Layout
 ------
@@ -113,8 +113,9 @@ Every figure below names the target that measured it. The test, formal and mutan
 | Formal proofs | every proof decided | 11 of 11 pass, the merge pool on 8 of its 64 slots, the miss tracker to depth 8 | ``make formal`` |
 | Mutants in CI: parser, rule search, update controller, flow cache, miss tracker, fragment table (deliberate test bugs in copies) | every row killed or listed | 22 of 23 killed, M25 survives and is proved equivalent by eqy | ``make mutants-check`` |
 | Mutation table, all 28 rows | every row killed or listed | 22 killed, 1 proved equivalent by eqy (M25), 5 not run (hash and registers) | ``make mutants``, ``make mutants-prove`` |
-| Line and branch coverage per unit | 90% of each in every unit | every unit at 96.4% or more (lowest: update controller, 96.7% of lines, 96.4% of branches), on the RTL before the last timing changes | ``make coverage`` |
-| Functional cover points | every point hit or listed | all but four hit, the four listed in ``doc/verification.rst`` | ``make coverage`` |
+| Line and branch coverage per unit, 36 of 97 tests (cache, fragment table and parser unit tests, six top-level tests) | 90% of each in every unit | update controller 85.6% of lines and 85.1% of branches, missed, every other unit 91.6% or more, not a full run | ``make coverage`` |
+| Toggle coverage per unit, 30 unit tests | none | parser 86.6%, flow cache 92.7%, fragment table 94.7%, result arbiter 84.7%, other units not measured | ``make coverage`` |
+| Functional cover points | every point hit or listed | 53 of 108 hit, the 55 others belong to tests that did not run, listed in ``doc/verification.rst`` | ``make coverage`` |
 | Coherence models | no error | both pass (3.76 million and 1.21 million states) | ``make model`` |
 
 Synthesis (``make synth``) has not been run on this release. The figures below are from the last run, on the engine before its last three timing changes (the fragment decision at D taken from flops, the fragment results in a register file, the registered APB read data) and before the install buffer and relocation changes. A run started on this release had not finished synthesis when these figures were written.
@@ -162,7 +163,7 @@ Each line is a missed target, a failing test, an unbuilt feature or a known weak
 - The fragment table's same-cycle paths (an allocation in the cycle a younger header reads its set, design review F3, and the state forwarded into the head register) are reached only by random tests through the register file model's random read data, with no directed test.
 - The ``FRAG_TIMEOUT`` counter event fires when the result arbiter takes a timed-out fragment into the port register, which can be a few cycles before its transfer, so a counter read in between can be one ahead of the transfers seen at the port.
 - The reference model leaves two fragment points to the tests to avoid, because the specification does not settle them: whether a first fragment with a parser exception records its byte range when it fails a range check elsewhere in its series, and whether a last fragment that ends below a recorded range is refused.
-- Coverage was measured on the engine before the last timing and wide-logic changes, and ``make coverage`` has not finished in one pass (seven unit tests were rerun separately and merged). Four functional cover points are not hit and need tests: an insert refused with ``STATUS_TABLE_FULL``, a forced fill slot, a parked series timing out while its first fragment is in the miss tracker (its test failed in that run and wrote no data), and the result port held across an update. The per-value bins of the exception code and profile points have not been run under coverage. Toggle coverage is not reported.
+- ``make coverage`` has not completed on this release. On the loaded host the instrumented ``tb_fce`` had not finished compiling after 85 minutes, and ``tb_search``, ``tb_tracker`` and the RAM and parser model benches were not built, so the figures cover 36 of 97 tests. The update controller misses the 90% target (85.6% of lines, 85.1% of branches) because its relocation paths are reached only by ``tb_search``, and 55 cover bins are unhit because their tests did not run. The four cover points left open by the previous run are now hit. Toggle coverage is measured only for the units of the cache, fragment table and parser benches.
 - ``make formal`` proves the merge pool on slots 0 to 7 only (the proof over all 64 slots timed out after 600 s) and the miss tracker to depth 8 only.
 - The hash and register rows of the mutation table (M05, M06, M28 to M30) have not been run, because each verilates ``tb_fce`` anew and their run was stopped for time. They stay out of CI for the same reason. Rows M07 to M11 and M15 to M22 were recorded before the last flow cache, rule search and update controller changes, and CI runs them again on every landing. M23 left the table because the fragment table line it changed is gone. The table was first committed after its runs had started, although it was drawn before them.
 - The install buffer of ``cal_flow_cache`` keeps four 328-bit keys (1,312 flops) and four key compares. They hold the only copy of a waiting miss key in the cache, so removing them needs a read port on the rule search's miss key file or a key write port at D, which is an architecture change.
