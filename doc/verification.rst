@@ -826,7 +826,7 @@ The arms of the ``case`` in the function ``read_schedule`` of ``cal_update_reloc
 Cover point counts
 ~~~~~~~~~~~~~~~~~~
 
-Every cover point and covergroup bin of the merged data is listed below with its count, as the report prints it. The four points that the previous run left unhit are now hit: ``command_table_full`` (3), ``forced_fill_slot`` (8), ``parked_series_timeout_in_tracker`` (7) and ``result_held_across_update`` (12). Every bin counted 0 is missed because the test meant to reach it, named in the list of cover points above, did not run in this measurement. No bin is listed as unreachable.
+Every cover point and covergroup bin of the merged data is listed below with its count, as the report prints it. The four points that the previous run left unhit are now hit: ``command_table_full`` (3), ``forced_fill_slot`` (8), ``parked_series_timeout_in_tracker`` (7) and ``result_held_across_update`` (12). Every bin counted 0 belongs to a test that did not run in this measurement. The per-value bins belong to ``malformed``, ``profiles`` and the fragment tests named in the cover point list above, and every other missed point was hit in the previous run. Whether each per-value bin can be reached is therefore still not measured. No bin is listed as unreachable.
 
 .. list-table::
    :header-rows: 1
