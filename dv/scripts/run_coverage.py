@@ -557,7 +557,9 @@ def main():
         elif not data.exists():
             if status == "PASS":
                 ok = False
-            notes.append(f"{status} {name} wrote no data file, nothing merged")
+                notes.append(f"FAIL {name} passed but wrote no data file")
+            else:
+                notes.append(f"{status} {name} wrote no data file, nothing merged")
         elif options.toggle and "--coverage-toggle" not in build_flags(folder, bench_of[name]):
             ok = False
             notes.append(f"FAIL {name} has no record of a build with toggle coverage, {where} left out")
