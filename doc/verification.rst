@@ -1051,6 +1051,36 @@ Every cover point and covergroup bin of the merged data is listed below with its
    * - ``profile_rss_cg.udp_4tuple.set``
      - 8,043
 
+We then ran the six tests below alone with ``make coverage COVERAGE_JOBS=3 TESTS=...`` (2,715 seconds, builds included, on a host with a load average of 20 to 36). All six passed and wrote data, and each of the four points was hit. The counts are per test, from its own data file.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 40 40 20
+
+   * - Cover point
+     - Test
+     - Count
+   * - ``command_table_full``
+     - ``store_full``
+     - 3
+   * - ``forced_fill_slot``
+     - ``fill_slot``
+     - 8
+   * - ``parked_series_timeout_in_tracker``
+     - ``frag_miss_timeout``
+     - 3
+   * - ``parked_series_timeout_in_tracker``
+     - ``frag_merge_timeout``
+     - 4
+   * - ``result_held_across_update``
+     - ``held_update``
+     - 12
+   * - ``apb_first_cycle_after_reset``
+     - ``reset_access``
+     - 8
+
+``frag_miss_timeout`` now passes and reaches corner case 4 on its own. In ``reset_access`` the eight writes posted during reset complete in the first cycle after the synchronized reset ends. The two ``STATUS`` reads complete one cycle later, in their second access cycle as every read does, and so do the two ``RULE_CMD`` writes, which the init sweep answers with ``BUSY`` after one wait cycle.
+
 Status
 ------
 
@@ -1089,3 +1119,33 @@ Every test in ``dv/tests.list`` was run by ``.ci/run`` (``make test``) on a clea
      - every test
 
 The capacity trace differs between builds for the same seed (23,604 flows and a hit ratio of 0.8820 before the registered APB read path, 19,482 and 0.9026 under the coverage build). We expect that its generator shares a random stream with other testbench activity, but this has not been confirmed.
+
+The five tests ``store_full``, ``fill_slot``, ``held_update``, ``frag_merge_timeout`` and ``reset_access`` were added after that run. They and ``frag_miss_timeout`` were run with ``make test TESTS=... JOBS=3`` on their own, not in a full regression, and all six passed with every checker bound. Their figures:
+
+.. list-table::
+   :header-rows: 1
+   :widths: 50 20 30
+
+   * - Figure
+     - Value
+     - Test
+   * - inserts refused with ``TABLE_FULL``
+     - 3 of 3 into full rows
+     - ``store_full``
+   * - input stall cycles of a round, largest
+     - 2
+     - ``fill_slot``
+   * - updates committed with the result port held
+     - 12 of 12
+     - ``held_update``
+   * - rule update commit with a held result, largest
+     - 515 cycles
+     - ``held_update``
+   * - parked fragments that left with ``FRAG_TIMEOUT``
+     - 8
+     - ``frag_merge_timeout``
+   * - rising edges from ``rst_n`` to the completion of an access posted during reset
+     - 3 for a write, 4 for a read or a rule command, after all twelve resets
+     - ``reset_access``
+
+The two stall cycles of a ``fill_slot`` round match one forced install slot and one forced fill slot. The ports cannot show which slot was taken, so only the ``forced_fill_slot`` cover point shows that the fill was forced.
