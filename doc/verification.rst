@@ -828,6 +828,36 @@ Cover point counts
 
 Every cover point and covergroup bin of the merged data is listed below with its count, as the report prints it. The four points that the previous run left unhit are now hit: ``command_table_full`` (3), ``forced_fill_slot`` (8), ``parked_series_timeout_in_tracker`` (7) and ``result_held_across_update`` (12). Every bin counted 0 belongs to a test that did not run in this measurement. The per-value bins belong to ``malformed``, ``profiles`` and the fragment tests named in the cover point list above, and every other missed point was hit in the previous run. Whether each per-value bin can be reached is therefore still not measured. No bin is listed as unreachable.
 
+The run of the six top-level tests (``make coverage COVERAGE_JOBS=3 TESTS=...``) took 2,715 seconds, builds included, on a host with a load average of 20 to 36. Their counts of the four points, and of the first access after reset, per test from its own data file:
+
+.. list-table::
+   :header-rows: 1
+   :widths: 40 40 20
+
+   * - Cover point
+     - Test
+     - Count
+   * - ``command_table_full``
+     - ``store_full``
+     - 3
+   * - ``forced_fill_slot``
+     - ``fill_slot``
+     - 8
+   * - ``parked_series_timeout_in_tracker``
+     - ``frag_miss_timeout``
+     - 3
+   * - ``parked_series_timeout_in_tracker``
+     - ``frag_merge_timeout``
+     - 4
+   * - ``result_held_across_update``
+     - ``held_update``
+     - 12
+   * - ``apb_first_cycle_after_reset``
+     - ``reset_access``
+     - 8
+
+``frag_miss_timeout`` now passes and reaches corner case 4 on its own. In ``reset_access`` the eight writes posted during reset complete in the first cycle after the synchronized reset ends. The two ``STATUS`` reads complete one cycle later, in their second access cycle as every read does, and so do the two ``RULE_CMD`` writes, which the init sweep answers with ``BUSY`` after one wait cycle.
+
 .. list-table::
    :header-rows: 1
    :widths: 70 30
@@ -1050,36 +1080,6 @@ Every cover point and covergroup bin of the merged data is listed below with its
      - 8,208
    * - ``profile_rss_cg.udp_4tuple.set``
      - 8,043
-
-We then ran the six tests below alone with ``make coverage COVERAGE_JOBS=3 TESTS=...`` (2,715 seconds, builds included, on a host with a load average of 20 to 36). All six passed and wrote data, and each of the four points was hit. The counts are per test, from its own data file.
-
-.. list-table::
-   :header-rows: 1
-   :widths: 40 40 20
-
-   * - Cover point
-     - Test
-     - Count
-   * - ``command_table_full``
-     - ``store_full``
-     - 3
-   * - ``forced_fill_slot``
-     - ``fill_slot``
-     - 8
-   * - ``parked_series_timeout_in_tracker``
-     - ``frag_miss_timeout``
-     - 3
-   * - ``parked_series_timeout_in_tracker``
-     - ``frag_merge_timeout``
-     - 4
-   * - ``result_held_across_update``
-     - ``held_update``
-     - 12
-   * - ``apb_first_cycle_after_reset``
-     - ``reset_access``
-     - 8
-
-``frag_miss_timeout`` now passes and reaches corner case 4 on its own. In ``reset_access`` the eight writes posted during reset complete in the first cycle after the synchronized reset ends. The two ``STATUS`` reads complete one cycle later, in their second access cycle as every read does, and so do the two ``RULE_CMD`` writes, which the init sweep answers with ``BUSY`` after one wait cycle.
 
 Status
 ------
