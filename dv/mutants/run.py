@@ -48,6 +48,23 @@ def missing_lists(bench):
     return missing
 
 
+def source_size(bench):
+    """Bytes of every source a testbench reads, a rough measure of its verilation time."""
+    total, pending = 0, [Path("dv") / f"{bench}.f"]
+    while pending:
+        path = SNAPSHOT / pending.pop()
+        if not path.exists():
+            continue
+        for line in path.read_text().splitlines():
+            line = line.split("//", 1)[0].strip()
+            match = re.match(r"^-f\s+(\S+)", line)
+            if match:
+                pending.append(Path(match.group(1)))
+            elif line and not line.startswith(("-", "+")) and (SNAPSHOT / line).exists():
+                total += (SNAPSHOT / line).stat().st_size
+    return total
+
+
 def take_snapshot():
     """Freeze rtl/, dv/ and the Makefile, so that every copy of a run sees the same sources."""
     if SNAPSHOT.exists():
@@ -94,6 +111,30 @@ def build(folder, bench, jobs, environment=None):
             cwd=folder, stdout=handle, stderr=subprocess.STDOUT, env=environment)
     seconds = time.monotonic() - start
     return status.returncode == 0, log, seconds
+
+
+def tree_build(bench):
+    """The tree's own build of a testbench, when it was verilated from exactly the sources of the
+    snapshot and none of them changed after it. None otherwise."""
+    folder = ROOT / "build" / "sim" / bench
+    binary = folder / "sim"
+    listing = folder / f"V{bench}__verFiles.dat"
+    if not binary.exists() or not listing.exists():
+        return None
+    built = binary.stat().st_mtime
+    sources = ["Makefile", "dv/sim_opt.mk"]
+    for line in listing.read_text().splitlines():
+        match = re.match(r'^S\s.*"([^"]+)"$', line)
+        if match and not match.group(1).startswith("/"):
+            sources.append(match.group(1))
+    for name in sources:
+        source = ROOT / name
+        copy = SNAPSHOT / name
+        if not source.exists() or not copy.exists() or source.stat().st_mtime > built:
+            return None
+        if source.read_bytes() != copy.read_bytes():
+            return None
+    return folder if len(sources) > 2 else None
 
 
 def simulate(folder, name, bench, plusargs, timeout):
@@ -296,6 +337,8 @@ def main():
     parser.add_argument("--prove", action="store_true",
                         help="only rerun the eqy proof of each row noted as equivalent")
     parser.add_argument("--no-cache", action="store_true", help="compile without ccache")
+    parser.add_argument("--reuse-tree", action="store_true",
+                        help="take the unmutated build from build/sim/ when it is up to date")
     parser.add_argument("--work", type=Path, default=WORK,
                         help="folder of the copies, separate for runs side by side")
     parser.add_argument("--table", type=Path, default=draw.TABLE)
@@ -339,10 +382,20 @@ def main():
     base = WORK / "base"
     prepare(base)
     benches = sorted({tests[row["test"]][0] for row in runnable})
+    reused = {}
+    if options.reuse_tree:
+        for bench in benches:
+            folder = tree_build(bench)
+            if folder:
+                (base / "build" / "sim").mkdir(parents=True, exist_ok=True)
+                (base / "build" / "sim" / bench).symlink_to(folder)
+                reused[bench] = (True, folder / f"V{bench}__verFiles.dat", 0.0)
+                print(f"BASELINE build {bench} taken from {folder.relative_to(ROOT)}", flush=True)
+    fresh = [bench for bench in benches if bench not in reused]
     with concurrent.futures.ThreadPoolExecutor(max_workers=options.jobs) as pool:
-        builds = dict(zip(benches, pool.map(
-            lambda bench: build(base, bench, options.build_jobs, options.environment), benches)))
-    built = {}
+        builds = dict(zip(fresh, pool.map(
+            lambda bench: build(base, bench, options.build_jobs, options.environment), fresh)))
+    built = {bench: success for bench, (success, _, _) in reused.items()}
     for bench, (success, log, seconds) in builds.items():
         print(f"BASELINE build {bench} {'ok' if success else 'failed'} {seconds:.0f} s, "
               f"log {log.relative_to(ROOT)}", flush=True)
@@ -365,7 +418,10 @@ def main():
     if not options.check:
         save(table, [row for row in selected if row not in runnable])
 
-    # Mutants, each saved as it ends so that a stopped run keeps what it finished
+    # Mutants, each saved as it ends so that a stopped run keeps what it finished. Rows of the
+    # largest testbench start first, so that its long verilations do not trail the run.
+    sizes = {bench: source_size(bench) for bench in benches}
+    runnable.sort(key=lambda row: -sizes[tests[row["test"]][0]])
     with concurrent.futures.ThreadPoolExecutor(max_workers=options.jobs) as pool:
         futures = {pool.submit(run_row, row, tests, baseline, options): row for row in runnable}
         for future in concurrent.futures.as_completed(futures):
