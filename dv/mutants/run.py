@@ -115,11 +115,18 @@ def build(folder, bench, jobs, environment=None):
 
 def tree_build(bench):
     """The tree's own build of a testbench, when it was verilated from exactly the sources of the
-    snapshot and none of them changed after it. None otherwise."""
+    snapshot, none of them changed after it, and its compile units are one a generated file.
+    None otherwise."""
     folder = ROOT / "build" / "sim" / bench
     binary = folder / "sim"
     listing = folder / f"V{bench}__verFiles.dat"
-    if not binary.exists() or not listing.exists():
+    classes = folder / f"V{bench}_classes.mk"
+    if not binary.exists() or not listing.exists() or not classes.exists():
+        return None
+
+    # A build whose generated files were joined by job count shares no compile unit with a copy
+    # built with another count, so the copies would miss the cache. Such a bench is built anew.
+    if "_vm_classes_" in classes.read_text():
         return None
     built = binary.stat().st_mtime
     sources = ["Makefile", "dv/sim_opt.mk"]
