@@ -586,6 +586,10 @@ Build cost
 
 Every copy is verilated on its own, because Verilator has no incremental build. The generated C++ goes through ccache (``OBJCACHE=ccache``), so a file that Verilator writes the same in two copies is compiled once, and only the files that hold the mutated module are compiled again. ``.ci/run`` installs ccache and points ``make test`` and the mutants at one cache in ``build/ccache``. ``run.py --no-cache`` turns it off.
 
+By default Verilator joins its generated files into as many compile units as there are build jobs. A one-line change then recompiles a whole unit, and a copy built with another job count than ``make test`` shares no unit with it. ``dv/tb_fce.f`` therefore passes ``--output-groups 0``, which keeps each generated file its own compile unit. The unit testbenches still join their files.
+
+The unmutated copy is taken from the tree's own build in ``build/sim/`` (``run.py --reuse-tree``, set by both make targets) when that build is newer than every source it was verilated from, those sources equal the run's snapshot, and its files are compiled one by one. In CI, ``make test`` has just built ``tb_fce`` that way, so the run verilates it only for the mutants. Any other testbench is built anew in ``build/mutants/base/``.
+
 We measured on the shared host with about twenty other jobs running, so the times are long and only their ratios carry over.
 
 .. list-table::
@@ -626,7 +630,34 @@ We measured on the shared host with about twenty other jobs running, so the time
      - 248 to 946 s
      - ``make mutants-prove``, ``make mutants``
 
-A mutant of ``tb_cache`` or ``tb_tracker`` still costs about half of a full build, while a ``tb_frag`` mutant builds in one or two minutes. The cost depends on how many generated files the mutated module reaches. Verilating ``tb_fce`` takes about nine minutes of CPU time before any C++ is compiled, and every hash and register mutant needs its own, so these rows cannot be made cheap by the cache.
+A mutant of ``tb_cache`` or ``tb_tracker`` still costs about half of a full build, while a ``tb_frag`` mutant builds in one or two minutes. The cost depends on how many generated files the mutated module reaches.
+
+For ``tb_fce`` we measured the hash and register copies on the same shared host, with a load of 20 to 30 on its 8 cores:
+
+.. list-table::
+   :header-rows: 1
+   :widths: 60 40
+
+   * - Step
+     - Measured
+   * - Verilation of ``tb_fce``, M05 copy (Verilator's own report)
+     - 572 s of CPU on one thread
+   * - Verilation of ``cal_fce`` alone, same options
+     - 26 s of CPU
+   * - Generated C++ of ``tb_fce``
+     - 73 files, 80 MB
+   * - Files that differ from the unmutated build, M05 (``cal_hash``)
+     - 2 of 73, no header
+   * - Files that differ from M05, M06 (``cal_hash``) and M28 (``cal_regs``)
+     - 4 and 3 of 73, no header
+   * - M06 copy, objects built 2 minutes after its verilation
+     - 75, with ``Vtb_fce_tb_fce__3.cpp`` and ``__16.cpp`` still compiling
+   * - Compile of ``Vtb_fce_tb_fce__16.cpp`` at ``-Os``
+     - more than 11 min of CPU
+
+With one compile unit a file, a mutant of ``cal_hash`` or ``cal_regs`` recompiles two to four files and links. The verilation is the cost that remains. Almost all of it is the testbench (the reference model, the traffic generator and the inlined test tasks), which is the same in every copy, but Verilator cannot keep it apart from the design without a hierarchical or library build, which we have not tried. Every hash and register mutant therefore costs about ten minutes of one core before its first compile. The one generated file that holds the whole combinational evaluation (``Vtb_fce_tb_fce__16.cpp``, 18,000 lines) alone takes more than 11 minutes at ``-Os``. A mutant that reaches it pays that too, and a copy that starts before the cache holds it compiles it again. ``--output-split-cfuncs`` would cut that function into pieces, which we have not measured.
+
+The normal ``tb_fce`` build was not timed end to end in both forms. Under the load above, the build with joined files (``-j 3``) was stopped after 37 minutes of compiling, with 22 files still in one compiler process, while the build of the M05 copy with one unit a file had compiled all but that one large file after 25 minutes at ``-j 2``.
 
 Results
 ~~~~~~~
@@ -705,7 +736,7 @@ CI share
 
 ``.ci/run`` runs ``make mutants-check`` on the parser, rule search, update controller, flow cache, miss tracker and fragment table, 23 rows in all. Each of them must be killed, or proved equivalent by eqy. A survivor whose note names the missing stimulus is reported KNOWN. The proof of M25 runs in every CI run and fails its row when it takes longer than 20 minutes, which it came within four minutes of on the busy host.
 
-The hash and register rows stay out of CI, because each of them verilates ``tb_fce`` anew, which takes about nine minutes of CPU time before the compile starts.
+The hash and register rows (M05, M06, M28 to M30) stay out of CI. Each of them verilates ``tb_fce`` anew, at 572 s of CPU on one thread, so the five need about 48 minutes of CPU before any compile. At ``MUTANT_JOBS=4`` that is two rounds of about ten minutes each, twice the ten minutes that CI can add to its 45. With five jobs it would be one round, but a mutant that reaches ``Vtb_fce_tb_fce__16.cpp`` adds more than ten minutes of compile. We did not measure ``make mutants-check MUTANT_UNITS="hash registers"``. The shared host ran at three times its core count, so a figure from it would not carry over to CI, and the copies were built two at a time to keep its load down. Rows of the largest testbench now start first, so that adding these units later does not leave their verilations at the end of the run.
 
 The time of the added mutants was not measured end to end. A ``make mutants-check`` run of the flow cache, miss tracker and fragment table was started and then stopped to leave the host to the table runs, and the figures above come from those runs. The ``make mutants`` run of the same three units (11 rows, ``MUTANT_JOBS=3``, empty cache) took 5,003 s on the busy host, 3,432 s of it in the unmutated ``tb_frag`` build. A ``make mutants-check`` run of the fragment table alone, with the cache filled, took 263 s and passed its three rows. In CI the eleven added rows cost about three more rounds of mutant builds at ``MUTANT_JOBS=4``. Because ``.ci/run`` shares the compiler cache with ``make test``, the unmutated copies in CI should mostly come from the cache, as the 62-second ``tb_tracker`` build did. This has not been measured in a full CI run.
 

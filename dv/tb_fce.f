@@ -1,4 +1,6 @@
 --top-module tb_fce
+// One compile unit a generated file, so that a mutant copy recompiles only the files it changes
+--output-groups 0
 +incdir+dv/model
 +incdir+dv/tb
 -f rtl/cal_fce.f
