@@ -662,7 +662,7 @@ The normal ``tb_fce`` build was not timed end to end in both forms. Under the lo
 Results
 ~~~~~~~
 
-The table has 28 rows, and every row's line is still in its file. The miss tracker and fragment table rows were run with ``make mutants`` on RTL of those units that is still current, and the parser rows likewise. The flow cache rows were run just before the install buffer and skid compare changes in ``cal_flow_cache`` and ``cal_cache_view``, and the rule search and update controller rows before the changes to ``cal_search_probe``, ``cal_update_ctrl`` and ``cal_update_reloc``, so these thirteen rows (M07 to M11 and M15 to M22) must be run again.
+The table has 28 rows, and every row's line is still in its file. The register rows found theirs by text after ``cal_regs`` gained its registered read data (M28 now at line 298, M29 at 197, M30 at 178). The miss tracker and fragment table rows were run with ``make mutants`` on RTL of those units that is still current, and the parser rows likewise. The flow cache rows were run just before the install buffer and skid compare changes in ``cal_flow_cache`` and ``cal_cache_view``, and the rule search and update controller rows before the changes to ``cal_search_probe``, ``cal_update_ctrl`` and ``cal_update_reloc``, so these thirteen rows (M07 to M11 and M15 to M22) must be run again.
 
 .. list-table::
    :header-rows: 1
@@ -682,9 +682,9 @@ The table has 28 rows, and every row's line is still in its file. The miss track
      - ``parser_unit_seed2``
    * - hash
      - 2
-     - 0
-     - 0
      - 2
+     - 0
+     - 0
      - ``fce_profiles``
    * - flow cache
      - 5
@@ -718,12 +718,18 @@ The table has 28 rows, and every row's line is still in its file. The miss track
      - ``frag_random_seed1``
    * - registers
      - 3
+     - 1
      - 0
-     - 0
-     - 3
+     - 2
      - ``fce_reset``
 
-The five hash and register rows have not been run. Their test needs ``tb_fce``, and an earlier run reported that the unmutated copy did not build. We could not reproduce that. The copy verilated without error, and the run was stopped in its C++ build for lack of time, so none of these five has a result yet.
+The hash rows and M28 were planted in copies of ``rtl/`` and built with the ``make`` rule of ``run.py``, two at a time, and their tests were run with the plusargs of ``dv/tests.list``. The unmutated ``tb_fce`` was not rebuilt for them, and both tests passed on the same RTL in the last ``.ci/run``, in 13.9 s and 11.5 s.
+
+- M05 (``cal_hash``, the RSS output stage loads only while the pipeline holds) is killed in 11 s by ``hash_users_bounded`` in ``cal_hash_sva``.
+- M06 (``cal_hash``, the ports of a 4-tuple RSS input swapped with zero) is killed in 13 s by the RSS queue check against the model.
+- M28 (``cal_regs``, every write loads the rule index and group) is killed in 1 s by ``apb_staging_agree`` in ``cal_regs_apb_sva``.
+
+M29 (the counter block dropped from the local decode) and M30 (the prescale select inverted) have no result yet. Their copies were still verilating when these notes were written.
 
 Survivors
 ~~~~~~~~~
