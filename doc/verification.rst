@@ -726,7 +726,7 @@ The table has 28 rows, and every row's line is still in its file. The register r
 The hash rows and M28 were planted in copies of ``rtl/`` and built with the ``make`` rule of ``run.py``, two at a time, and their tests were run with the plusargs of ``dv/tests.list``. The unmutated ``tb_fce`` was not rebuilt for them, and both tests passed on the same RTL in the last ``.ci/run``, in 13.9 s and 11.5 s.
 
 - M05 (``cal_hash``, the RSS output stage loads only while the pipeline holds) is killed in 11 s by ``hash_users_bounded`` in ``cal_hash_sva``.
-- M06 (``cal_hash``, the ports of a 4-tuple RSS input swapped with zero) is killed in 13 s by the RSS queue check against the model.
+- M06 (``cal_hash``, a 4-tuple RSS input hashed with zero ports and a 2-tuple input with its ports) is killed in 13 s by the RSS queue check against the model.
 - M28 (``cal_regs``, every write loads the rule index and group) is killed in 1 s by ``apb_staging_agree`` in ``cal_regs_apb_sva``.
 
 M29 (the counter block dropped from the local decode) and M30 (the prescale select inverted) have no result yet. Their copies were still verilating when these notes were written.
