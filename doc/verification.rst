@@ -650,14 +650,18 @@ For ``tb_fce`` we measured the hash and register copies on the same shared host,
      - 2 of 73, no header
    * - Files that differ from M05, M06 (``cal_hash``) and M28 (``cal_regs``)
      - 4 and 3 of 73, no header
+   * - Compile of the M05 copy, no unit of it in the cache, ``-j 2``
+     - 3,315 s, 1,366 s of CPU
+   * - Compile of ``Vtb_fce_tb_fce__16.cpp`` at ``-Os``, within the above
+     - about 14 min of CPU
    * - M06 copy, objects built 2 minutes after its verilation
      - 75, with ``Vtb_fce_tb_fce__3.cpp`` and ``__16.cpp`` still compiling
-   * - Compile of ``Vtb_fce_tb_fce__16.cpp`` at ``-Os``
-     - more than 11 min of CPU
+   * - M06 and M28 copies, rest of the compile and link once ``__16.cpp`` was in the cache
+     - 3 s each
 
-With one compile unit a file, a mutant of ``cal_hash`` or ``cal_regs`` recompiles two to four files and links. The verilation is the cost that remains. Almost all of it is the testbench (the reference model, the traffic generator and the inlined test tasks), which is the same in every copy, but Verilator cannot keep it apart from the design without a hierarchical or library build, which we have not tried. Every hash and register mutant therefore costs about ten minutes of one core before its first compile. The one generated file that holds the whole combinational evaluation (``Vtb_fce_tb_fce__16.cpp``, 18,000 lines) alone takes more than 11 minutes at ``-Os``. A mutant that reaches it pays that too, and a copy that starts before the cache holds it compiles it again. ``--output-split-cfuncs`` would cut that function into pieces, which we have not measured.
+With one compile unit a file, a mutant of ``cal_hash`` or ``cal_regs`` recompiles two to four files and links. The verilation is the cost that remains. Almost all of it is the testbench (the reference model, the traffic generator and the inlined test tasks), which is the same in every copy, but Verilator cannot keep it apart from the design without a hierarchical or library build, which we have not tried. Every hash and register mutant therefore costs about ten minutes of one core before its first compile. The one generated file that holds the whole combinational evaluation (``Vtb_fce_tb_fce__16.cpp``, 18,000 lines) alone takes about 14 minutes at ``-Os``. A mutant that reaches it pays that too, and a copy that starts before the cache holds it compiles it again. ``--output-split-cfuncs`` would cut that function into pieces, which we have not measured.
 
-The normal ``tb_fce`` build was not timed end to end in both forms. Under the load above, the build with joined files (``-j 3``) was stopped after 37 minutes of compiling, with 22 files still in one compiler process, while the build of the M05 copy with one unit a file had compiled all but that one large file after 25 minutes at ``-j 2``.
+The normal ``tb_fce`` build was not timed end to end in both forms. Under the load above, the build with joined files (``-j 3``) was stopped after 37 minutes of compiling, with 22 files still in one compiler process, while the build of the M05 copy with one unit a file had compiled all but that one large file after 25 minutes at ``-j 2`` and ended after 55 minutes.
 
 Results
 ~~~~~~~
@@ -742,7 +746,7 @@ CI share
 
 ``.ci/run`` runs ``make mutants-check`` on the parser, rule search, update controller, flow cache, miss tracker and fragment table, 23 rows in all. Each of them must be killed, or proved equivalent by eqy. A survivor whose note names the missing stimulus is reported KNOWN. The proof of M25 runs in every CI run and fails its row when it takes longer than 20 minutes, which it came within four minutes of on the busy host.
 
-The hash and register rows (M05, M06, M28 to M30) stay out of CI. Each of them verilates ``tb_fce`` anew, at 572 s of CPU on one thread, so the five need about 48 minutes of CPU before any compile. At ``MUTANT_JOBS=4`` that is two rounds of about ten minutes each, twice the ten minutes that CI can add to its 45. With five jobs it would be one round, but a mutant that reaches ``Vtb_fce_tb_fce__16.cpp`` adds more than ten minutes of compile. We did not measure ``make mutants-check MUTANT_UNITS="hash registers"``. The shared host ran at three times its core count, so a figure from it would not carry over to CI, and the copies were built two at a time to keep its load down. Rows of the largest testbench now start first, so that adding these units later does not leave their verilations at the end of the run.
+The hash and register rows (M05, M06, M28 to M30) stay out of CI. Each of them verilates ``tb_fce`` anew, at 572 s of CPU on one thread, so the five need about 48 minutes of CPU before any compile. At ``MUTANT_JOBS=4`` that is two rounds of about ten minutes each, twice the ten minutes that CI can add to its 45. With five jobs it would be one round, but a mutant that reaches ``Vtb_fce_tb_fce__16.cpp`` adds about fourteen minutes of compile. We did not measure ``make mutants-check MUTANT_UNITS="hash registers"``. The shared host ran at three times its core count, so a figure from it would not carry over to CI, and the copies were built two at a time to keep its load down. Rows of the largest testbench now start first, so that adding these units later does not leave their verilations at the end of the run.
 
 The time of the added mutants was not measured end to end. A ``make mutants-check`` run of the flow cache, miss tracker and fragment table was started and then stopped to leave the host to the table runs, and the figures above come from those runs. The ``make mutants`` run of the same three units (11 rows, ``MUTANT_JOBS=3``, empty cache) took 5,003 s on the busy host, 3,432 s of it in the unmutated ``tb_frag`` build. A ``make mutants-check`` run of the fragment table alone, with the cache filled, took 263 s and passed its three rows. In CI the eleven added rows cost about three more rounds of mutant builds at ``MUTANT_JOBS=4``. Because ``.ci/run`` shares the compiler cache with ``make test``, the unmutated copies in CI should mostly come from the cache, as the 62-second ``tb_tracker`` build did. This has not been measured in a full CI run.
 

@@ -174,4 +174,4 @@ Each line is a missed target, a failing test, an unbuilt feature or a known weak
 - Re-own at D is tested only at the top level, because the cache unit testbench's tracker stand-in has no predecessors. Fills ahead of their install (coherence case 5) are checked only through later hits, because the write order is not visible at the ports.
 - In ``cal_regs`` the command valid towards the update controller is not gated by reset. The controller is held in the same reset, so nothing can act on it, but no check covers it.
 - ``syn/synth.py`` run on a unit alone ends with a failure for the missing reset synchronizer flops, which exist only in ``cal_fce``. Its figures are still printed.
-- ``tb_fce`` and ``tb_frag`` each take 10 to 15 minutes to build. For ``tb_fce`` most of it is the verilation of the testbench (572 s of CPU on one thread, against 26 s for the design alone) and the compile of one generated file that holds the whole combinational evaluation (``Vtb_fce_tb_fce__16.cpp``, more than 11 minutes at ``-Os`` on the loaded host). CI shares one compiler cache between the test builds and the mutant copies, and ``tb_fce`` keeps one compile unit a generated file so that a mutant copy reuses every unchanged object.
+- ``tb_fce`` and ``tb_frag`` each take 10 to 15 minutes to build. For ``tb_fce`` most of it is the verilation of the testbench (572 s of CPU on one thread, against 26 s for the design alone) and the compile of one generated file that holds the whole combinational evaluation (``Vtb_fce_tb_fce__16.cpp``, about 14 minutes at ``-Os`` on a loaded host). CI shares one compiler cache between the test builds and the mutant copies, and ``tb_fce`` keeps one compile unit a generated file so that a mutant copy reuses every unchanged object.
