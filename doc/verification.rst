@@ -658,6 +658,8 @@ For ``tb_fce`` we measured the hash and register copies on the same shared host,
      - 75, with ``Vtb_fce_tb_fce__3.cpp`` and ``__16.cpp`` still compiling
    * - M06 and M28 copies, rest of the compile and link once ``__16.cpp`` was in the cache
      - 3 s each
+   * - M29 and M30 copies, whole build with the cache filled (load about 15)
+     - 878 s and 866 s, of which 59 s and 44 s compile and link
 
 With one compile unit a file, a mutant of ``cal_hash`` or ``cal_regs`` recompiles two to four files and links. The verilation is the cost that remains. Almost all of it is the testbench (the reference model, the traffic generator and the inlined test tasks), which is the same in every copy, but Verilator cannot keep it apart from the design without a hierarchical or library build, which we have not tried. Every hash and register mutant therefore costs about ten minutes of one core before its first compile. The one generated file that holds the whole combinational evaluation (``Vtb_fce_tb_fce__16.cpp``, 18,000 lines) alone takes about 14 minutes at ``-Os``. A mutant that reaches it pays that too, and a copy that starts before the cache holds it compiles it again. ``--output-split-cfuncs`` would cut that function into pieces, which we have not measured.
 
@@ -722,18 +724,21 @@ The table has 28 rows, and every row's line is still in its file. The register r
      - ``frag_random_seed1``
    * - registers
      - 3
-     - 1
+     - 3
      - 0
-     - 2
+     - 0
      - ``fce_reset``
 
-The hash rows and M28 were planted in copies of ``rtl/`` and built with the ``make`` rule of ``run.py``, two at a time, and their tests were run with the plusargs of ``dv/tests.list``. The unmutated ``tb_fce`` was not rebuilt for them, and both tests passed on the same RTL in the last ``.ci/run``, in 13.9 s and 11.5 s.
+The hash and register rows were planted in copies of ``rtl/`` and built with the ``make`` rule of ``run.py``, two at a time, and their tests were run with the plusargs of ``dv/tests.list``. The unmutated ``tb_fce`` was not rebuilt for them, and both tests passed on the same RTL in the last ``.ci/run``, in 13.9 s and 11.5 s.
 
 - M05 (``cal_hash``, the RSS output stage loads only while the pipeline holds) is killed in 11 s by ``hash_users_bounded`` in ``cal_hash_sva``.
 - M06 (``cal_hash``, a 4-tuple RSS input hashed with zero ports and a 2-tuple input with its ports) is killed in 13 s by the RSS queue check against the model.
 - M28 (``cal_regs``, every write loads the rule index and group) is killed in 1 s by ``apb_staging_agree`` in ``cal_regs_apb_sva``.
 
-M29 (the counter block dropped from the local decode) and M30 (the prescale select inverted) have no result yet. Their copies were still verilating when these notes were written.
+- M29 (the counter block dropped from the local decode) is killed in 5 s by ``regs_counter_read_accepted`` in ``cal_regs_sva``.
+- M30 (the prescale select inverted) is killed in 1 s by a register read check of the test.
+
+Every row of the table is now killed, except M25, which eqy proves equivalent.
 
 Survivors
 ~~~~~~~~~

@@ -112,7 +112,7 @@ Every figure below names the target that measured it. The test, formal and mutan
 | Rules refused while loading 4,096 random rules over 16 masks | 0 | 0 on three seeds | ``make test`` (``fce_capacity_seed1`` to ``3``, ``search_capacity_seed1`` to ``3``) |
 | Formal proofs | every proof decided | 11 of 11 pass, the merge pool on 8 of its 64 slots, the miss tracker to depth 8 | ``make formal`` |
 | Mutants in CI: parser, rule search, update controller, flow cache, miss tracker, fragment table (deliberate test bugs in copies) | every row killed or listed | 22 of 23 killed, M25 survives and is proved equivalent by eqy | ``make mutants-check`` |
-| Mutation table, all 28 rows | every row killed or listed | 25 killed, 1 proved equivalent by eqy (M25), 2 not run (M29, M30, registers) | ``make mutants``, ``make mutants-prove``, M05, M06 and M28 by the ``run.py`` build rule in hand-made copies |
+| Mutation table, all 28 rows | every row killed or listed | 27 killed, 1 proved equivalent by eqy (M25) | ``make mutants``, ``make mutants-prove``, the hash and register rows by the ``run.py`` build rule in hand-made copies |
 | Line and branch coverage per unit | 90% of each in every unit | every unit at 96.4% or more (lowest: update controller, 96.7% of lines, 96.4% of branches), on the RTL before the last timing changes | ``make coverage`` |
 | Functional cover points | every point hit or listed | all but four hit, the four listed in ``doc/verification.rst`` | ``make coverage`` |
 | Coherence models | no error | both pass (3.76 million and 1.21 million states) | ``make model`` |
@@ -164,7 +164,7 @@ Each line is a missed target, a failing test, an unbuilt feature or a known weak
 - The reference model leaves two fragment points to the tests to avoid, because the specification does not settle them: whether a first fragment with a parser exception records its byte range when it fails a range check elsewhere in its series, and whether a last fragment that ends below a recorded range is refused.
 - Coverage was measured on the engine before the last timing and wide-logic changes, and ``make coverage`` has not finished in one pass (seven unit tests were rerun separately and merged). Four functional cover points are not hit and need tests: an insert refused with ``STATUS_TABLE_FULL``, a forced fill slot, a parked series timing out while its first fragment is in the miss tracker (its test failed in that run and wrote no data), and the result port held across an update. The per-value bins of the exception code and profile points have not been run under coverage. Toggle coverage is not reported.
 - ``make formal`` proves the merge pool on slots 0 to 7 only (the proof over all 64 slots timed out after 600 s) and the miss tracker to depth 8 only.
-- Two register rows of the mutation table (M29, M30) have not been run. The other hash and register rows (M05, M06, M28) are killed by their tests. All five stay out of CI, because each verilates ``tb_fce`` anew (572 s of CPU on one thread) and the five together would add about twenty minutes at ``MUTANT_JOBS=4``, twice the time that CI can spare. ``make mutants-check MUTANT_UNITS="hash registers"`` has not been timed. Rows M07 to M11 and M15 to M22 were recorded before the last flow cache, rule search and update controller changes, and CI runs them again on every landing. M23 left the table because the fragment table line it changed is gone. The table was first committed after its runs had started, although it was drawn before them.
+- The hash and register rows of the mutation table (M05, M06, M28 to M30) are killed by their tests but stay out of CI, because each verilates ``tb_fce`` anew (572 s of CPU on one thread) and the five together would add about twenty minutes at ``MUTANT_JOBS=4``, twice the time that CI can spare. ``make mutants-check MUTANT_UNITS="hash registers"`` has not been timed. Rows M07 to M11 and M15 to M22 were recorded before the last flow cache, rule search and update controller changes, and CI runs them again on every landing. M23 left the table because the fragment table line it changed is gone. The table was first committed after its runs had started, although it was drawn before them.
 - The install buffer of ``cal_flow_cache`` keeps four 328-bit keys (1,312 flops) and four key compares. They hold the only copy of a waiting miss key in the cache, so removing them needs a read port on the rule search's miss key file or a key write port at D, which is an architecture change.
 - The relocation search in ``cal_update_reloc`` still hashes the low 2 bits of the other row of each of the four residents it reads per cycle. A store slot keeps only the high 9 bits of that row, because two slots of 370 bits fill the nineteen 2048 x 39 macros of a bank to one bit. Relocation moves are exercised in ``tb_search`` only, as the top-level rule tests placed every insert directly.
 - An APB master that drops an access while the engine is in reset can cause one spurious access in the first cycle after reset. ``doc/interface.rst`` requires the master to keep the access on the bus.
