@@ -25,6 +25,27 @@ function automatic real ratio(input longint unsigned part,
   return whole == 0 ? 0.0 : real'(part) / real'(whole);
 endfunction
 
+// Running checksum of the trace, printed so that builds can be compared
+function automatic longint unsigned trace_checksum(input longint unsigned sum, input int gap,
+                                                   input int flow, input cal_frame_t frame);
+  logic [415:0] record;
+  record = {
+    32'(gap),
+    32'(flow),
+    32'(frame.outer.l3),
+    frame.outer.src_addr,
+    frame.outer.dst_addr,
+    frame.outer.protocol,
+    frame.outer.src_port,
+    frame.outer.dst_port,
+    24'd0
+  };
+  for (int word = 0; word < 13; word++) begin
+    sum = (sum ^ 64'(record[32*word+:32])) * 64'h0000_0100_0000_01B3;
+  end
+  return sum;
+endfunction
+
 function automatic void check_range(input string name, input real value, input real low,
                                        input real high);
   check(value >= low && value <= high, $sformatf(
@@ -44,6 +65,7 @@ task automatic test_zipf_capacity();
   longint unsigned lookups_after;
   real             hit_ratio;
   real             hit_ratio_after;
+  longint unsigned checksum;
   if (!$value$plusargs("headers=%d", headers)) headers = 200000;
   if (!$value$plusargs("ready=%d", ready_percent)) ready_percent = 85;
   full_size = headers >= 200000;
@@ -60,13 +82,18 @@ task automatic test_zipf_capacity();
   // Trace
   u_res.set_ready_percent(ready_percent);
   fill_header = -1;
+  checksum = 64'hCBF2_9CE4_8422_2325;
   foreach (at_fill[index]) at_fill[index] = 0;
   for (int index = 0; index < headers; index++) begin
-    int gap;
-    int flow;
-    gap  = trace.next_gap();
+    int         gap;
+    int         flow;
+    cal_frame_t frame;
+    gap = trace.next_gap();
     flow = trace.next_flow();
-    send_frame(capacity_trace_frame(flow), 0, gap);
+    frame = capacity_trace_frame(flow);
+    checksum = trace_checksum(checksum, gap, flow, frame);
+    if (index == 999) measure("trace_checksum_1000", $sformatf("%016h", checksum));
+    send_frame(frame, 0, gap);
     if (trace.ended >= 0) capacity_trace_frames.delete(trace.ended);
 
     // The engine is drained once at the fill point so that the counters split the trace
@@ -92,6 +119,7 @@ task automatic test_zipf_capacity();
   lookups_after = lookups - at_fill[COUNT_HIT] - at_fill[COUNT_MISS];
   hit_ratio = ratio(counts[COUNT_HIT], lookups);
   hit_ratio_after = ratio(counts[COUNT_HIT] - at_fill[COUNT_HIT], lookups_after);
+  measure("trace_checksum", $sformatf("%016h", checksum));
   measure("headers", $sformatf("%0d", counts[COUNT_HEADER]));
   measure("hit_ratio", $sformatf("%0.4f", hit_ratio));
   measure("model_hit_ratio", $sformatf(
