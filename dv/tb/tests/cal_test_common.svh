@@ -3,6 +3,14 @@ localparam logic [15:0] DefaultActionValue = 16'hD0D0;
 localparam logic [15:0] ExceptionActionValue = 16'hEEEE;
 localparam logic [4:0] RssAllFourTuple = 5'b01111;
 
+// Seed of the generators that tests own, from the command line alone.
+function automatic longint unsigned test_seed();
+  int unsigned seed;
+  if ($value$plusargs("seed=%d", seed)) return longint'(seed);
+  if ($value$plusargs("verilator+seed+%d", seed)) return longint'(seed);
+  return 1;
+endfunction
+
 function automatic cal_frame_t random_frame(input int ipv6_percent, input int tcp_percent);
 
   /* verilator no_inline_task */

@@ -414,10 +414,11 @@ task automatic test_frag_zipf();
   int         headers;
   int         series;
   if (!$value$plusargs("headers=%d", headers)) headers = 8000;
-  traffic = new(cal_traffic_default());
+  traffic = new(cal_traffic_default(), test_seed());
   frag_setup(383, 1000);
   load_masks(NUM_GROUPS);
-  for (int index = 0; index < 256; index++) rule_frames.push_back(traffic_frame(traffic.zipf()));
+  for (int index = 0; index < 256; index++)
+    rule_frames.push_back(traffic_frame(traffic, traffic.zipf()));
   rules_from_frames(rule_frames, NUM_GROUPS, 256, 0);
   drain();
   clear_counters();
@@ -434,14 +435,14 @@ task automatic test_frag_zipf();
       frag_datagram_t datagram;
       int order[$];
       frag_wait_room(FragParkBudget - 8);
-      datagram = frag_split(traffic_frame(flow), 1'b0, 0, $urandom_range(4, 2));
+      datagram = frag_split(traffic_frame(traffic, flow), 1'b0, 0, $urandom_range(4, 2));
       claims.push_back(datagram.claim);
       for (int piece = 0; piece < datagram.offsets.size(); piece++) order.push_back(piece);
       frag_shuffle(order);
       foreach (order[position]) pieces.push_back(frag_bytes(datagram, order[position]));
       series++;
     end else begin
-      send_frame(traffic_frame(flow), 0, gap);
+      send_frame(traffic_frame(traffic, flow), 0, gap);
     end
     if (pieces.size() != 0 && $urandom_range(99) < 25) begin
       send(pieces.pop_front(), 0, 0);

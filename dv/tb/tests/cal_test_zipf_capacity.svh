@@ -6,8 +6,8 @@ task automatic capacity_counters(output longint unsigned counts[NUM_COUNTERS]);
   read_counters(counts);
 endtask
 
-function automatic cal_frame_t capacity_trace_frame(input int flow);
-  if (!capacity_trace_frames.exists(flow)) capacity_trace_frames[flow] = random_frame(30, 70);
+function automatic cal_frame_t capacity_trace_frame(input cal_flow_trace trace, input int flow);
+  if (!capacity_trace_frames.exists(flow)) capacity_trace_frames[flow] = trace.source.frame(30, 70);
   return capacity_trace_frames[flow];
 endfunction
 
@@ -69,12 +69,17 @@ task automatic test_zipf_capacity();
   if (!$value$plusargs("headers=%d", headers)) headers = 200000;
   if (!$value$plusargs("ready=%d", ready_percent)) ready_percent = 85;
   full_size = headers >= 200000;
-  trace = new(cal_flow_trace_default());
+
+  // The RSS key, the rule picks and the padding bytes still come from $urandom. The process
+  // is reseeded from the test seed so that they, too, are the same in every build.
+  process::self().srandom(int'(test_seed()));
+  trace = new(cal_flow_trace_default(), test_seed());
   setup_engine();
   load_masks(NUM_GROUPS);
 
   // Rules from the first flows of the trace
-  for (int flow = 0; flow < 1024; flow++) rule_frames.push_back(capacity_trace_frame(flow));
+  for (int flow = 0; flow < 1024; flow++)
+    rule_frames.push_back(capacity_trace_frame(trace, flow));
   rules_from_frames(rule_frames, NUM_GROUPS, 256, 0);
   drain();
   clear_counters();
@@ -90,7 +95,7 @@ task automatic test_zipf_capacity();
     cal_frame_t frame;
     gap = trace.next_gap();
     flow = trace.next_flow();
-    frame = capacity_trace_frame(flow);
+    frame = capacity_trace_frame(trace, flow);
     checksum = trace_checksum(checksum, gap, flow, frame);
     if (index == 999) measure("trace_checksum_1000", $sformatf("%016h", checksum));
     send_frame(frame, 0, gap);

@@ -1,12 +1,8 @@
 // ZIPF TRAFFIC ON A COLD CACHE
 cal_frame_t traffic_flows[int];
 
-function automatic cal_frame_t traffic_frame(input int flow);
-  if (!traffic_flows.exists(flow)) begin
-    cal_frame_t frame;
-    frame = random_frame(30, 70);
-    traffic_flows[flow] = frame;
-  end
+function automatic cal_frame_t traffic_frame(input cal_traffic traffic, input int flow);
+  if (!traffic_flows.exists(flow)) traffic_flows[flow] = traffic.source.frame(30, 70);
   return traffic_flows[flow];
 endfunction
 
@@ -20,12 +16,14 @@ task automatic test_zipf_order();
   real             model_ratio;
   if (!$value$plusargs("headers=%d", headers)) headers = 20000;
   if (!$value$plusargs("ready=%d", ready_percent)) ready_percent = 85;
-  traffic = new(cal_traffic_default());
+  process::self().srandom(int'(test_seed()));
+  traffic = new(cal_traffic_default(), test_seed());
   setup_engine();
   load_masks(NUM_GROUPS);
 
   // Rules drawn from popular and unpopular flows alike
-  for (int index = 0; index < 256; index++) rule_frames.push_back(traffic_frame(traffic.zipf()));
+  for (int index = 0; index < 256; index++)
+    rule_frames.push_back(traffic_frame(traffic, traffic.zipf()));
   rules_from_frames(rule_frames, NUM_GROUPS, 256, 0);
   drain();
   clear_counters();
@@ -34,7 +32,7 @@ task automatic test_zipf_order();
   for (int index = 0; index < headers; index++) begin
     int gap;
     gap = traffic.next_gap();
-    send_frame(traffic_frame(traffic.next_flow()), 0, gap);
+    send_frame(traffic_frame(traffic, traffic.next_flow()), 0, gap);
   end
   drain();
   u_res.set_ready_percent(100);

@@ -1,5 +1,6 @@
 // Traffic model with Zipf flow popularity, on-off bursts and idle gaps.
 package cal_traffic_pkg;
+  import cal_frame_pkg::*;
 
   // MODEL PARAMETERS
   typedef struct {
@@ -26,24 +27,78 @@ package cal_traffic_pkg;
     return cfg;
   endfunction
 
-  function automatic real uniform();
-    /* verilator no_inline_task */
-    return real'($urandom()) / 4294967296.0;
-  endfunction
+  // RANDOM SOURCE
+  // Every trace draws from a generator of its own, seeded from the test seed alone. The
+  // simulator's $urandom stream is shared with the rest of the testbench, so a trace drawn
+  // from it changes whenever other stimulus or the scheduling order changes.
+  class cal_random;
+    longint unsigned state;
 
-  // Geometric count of extra trials with the given mean, at least one.
-  function automatic int geometric(input real mean);
-    /* verilator no_inline_task */
-    int  count;
-    real stay;
-    stay  = 1.0 - 1.0 / mean;
-    count = 1;
-    while (uniform() < stay && count < 100000) count++;
-    return count;
-  endfunction
+    // splitmix64 spreads small seeds over the whole state
+    function new(longint unsigned seed);
+      longint unsigned mixed;
+      mixed = seed + 64'h9E37_79B9_7F4A_7C15;
+      mixed = (mixed ^ (mixed >> 30)) * 64'hBF58_476D_1CE4_E5B9;
+      mixed = (mixed ^ (mixed >> 27)) * 64'h94D0_49BB_1331_11EB;
+      mixed = mixed ^ (mixed >> 31);
+      state = mixed == 0 ? 64'd1 : mixed;
+    endfunction
+
+    // xorshift64*
+    function int unsigned next_word();
+      longint unsigned product;
+      state   = state ^ (state >> 12);
+      state   = state ^ (state << 25);
+      state   = state ^ (state >> 27);
+      product = state * 64'h2545_F491_4F6C_DD1D;
+      return product[63:32];
+    endfunction
+
+    function real uniform();
+      return real'(next_word()) / 4294967296.0;
+    endfunction
+
+    // Uniform integer from 0 to count - 1
+    function int below(int count);
+      longint unsigned scaled;
+      scaled = 64'(next_word()) * 64'(count);
+      return int'(scaled >> 32);
+    endfunction
+
+    // Geometric count of extra trials with the given mean, at least one.
+    function int geometric(real mean);
+      int  count;
+      real stay;
+      stay  = 1.0 - 1.0 / mean;
+      count = 1;
+      while (uniform() < stay && count < 100000) count++;
+      return count;
+    endfunction
+
+    // 64-byte frame on a random outer 5-tuple
+    function cal_frame_t frame(int ipv6_percent, int tcp_percent);
+      cal_frame_t frame_value;
+      frame_value = default_frame();
+      frame_value.outer.l3 = below(100) < ipv6_percent ? FRAME_L3_IPV6 : FRAME_L3_IPV4;
+      if (frame_value.outer.l3 == FRAME_L3_IPV4) begin
+        frame_value.outer.src_addr = {96'd0, 8'd10, 24'(next_word())};
+        frame_value.outer.dst_addr = {96'd0, 8'd192, 24'(next_word())};
+      end else begin
+        frame_value.outer.src_addr = {32'h2001_0db8, next_word(), next_word(), next_word()};
+        frame_value.outer.dst_addr = {32'hfd00_0000, next_word(), next_word(), next_word()};
+      end
+      frame_value.outer.protocol = below(100) < tcp_percent ? 8'd6 : 8'd17;
+      frame_value.outer.src_port = 16'(1024 + below(64512));
+      frame_value.outer.dst_port = 16'(1 + below(1023));
+      frame_value.frame_len = CAL_FRAME_MIN_LEN;
+      return frame_value;
+    endfunction
+
+  endclass
 
   class cal_traffic;
     cal_traffic_cfg_t cfg;
+    cal_random        source;
     real              cdf              [];
     int               active           [];
     int               remaining        [];
@@ -59,9 +114,10 @@ package cal_traffic_pkg;
     int               window_seen[int];
     int               window_fill;
 
-    function new(cal_traffic_cfg_t cfg);
+    function new(cal_traffic_cfg_t cfg, longint unsigned seed);
       real sum;
       this.cfg = cfg;
+      source = new(seed);
       cdf = new[cfg.flows];
       sum = 0.0;
       for (int rank = 0; rank < cfg.flows; rank++) begin
@@ -73,10 +129,10 @@ package cal_traffic_pkg;
       remaining = new[cfg.active_flows];
       foreach (active[slot]) begin
         active[slot] = zipf();
-        remaining[slot] = geometric(cfg.burst_mean);
+        remaining[slot] = source.geometric(cfg.burst_mean);
       end
       last_flow = -1;
-      link_left = geometric(cfg.link_on_mean);
+      link_left = source.geometric(cfg.link_on_mean);
       headers = 0;
       same_as_previous = 0;
       window_fill = 0;
@@ -86,7 +142,7 @@ package cal_traffic_pkg;
       real draw;
       int  low;
       int  high;
-      draw = uniform();
+      draw = source.uniform();
       low  = 0;
       high = cfg.flows - 1;
       while (low < high) begin
@@ -103,15 +159,15 @@ package cal_traffic_pkg;
     function int next_flow();
       int slot;
       int flow;
-      if (last_flow >= 0 && uniform() < cfg.same_flow_next) begin
+      if (last_flow >= 0 && source.uniform() < cfg.same_flow_next) begin
         flow = last_flow;
       end else begin
-        slot = $urandom_range(cfg.active_flows - 1);
+        slot = source.below(cfg.active_flows);
         flow = active[slot];
         remaining[slot]--;
         if (remaining[slot] <= 0) begin
           active[slot] = zipf();
-          remaining[slot] = geometric(cfg.burst_mean);
+          remaining[slot] = source.geometric(cfg.burst_mean);
         end
       end
       record(flow);
@@ -125,8 +181,8 @@ package cal_traffic_pkg;
         link_left--;
         return 0;
       end
-      link_left = geometric(cfg.link_on_mean) - 1;
-      return geometric(cfg.link_off_mean);
+      link_left = source.geometric(cfg.link_on_mean) - 1;
+      return source.geometric(cfg.link_off_mean);
     endfunction
 
     // STATISTICS
@@ -206,6 +262,7 @@ package cal_traffic_pkg;
   // in on periods while it holds one of the on slots, and rests off the link in between.
   class cal_flow_trace;
     cal_flow_trace_cfg_t cfg;
+    cal_random           source;
     int                  slots         [];
     int                  remaining     [int];
     int                  burst_left    [int];
@@ -225,8 +282,9 @@ package cal_traffic_pkg;
     int                  window_seen   [int];
     int                  window_fill;
 
-    function new(cal_flow_trace_cfg_t cfg);
+    function new(cal_flow_trace_cfg_t cfg, longint unsigned seed);
       this.cfg = cfg;
+      source = new(seed);
       next_id = 0;
       headers = 0;
       window_fill = 0;
@@ -235,27 +293,27 @@ package cal_traffic_pkg;
       ended = -1;
       slots = new[cfg.on_flows];
       foreach (slots[slot]) slots[slot] = new_flow();
-      link_left = geometric(cfg.link_on_mean);
+      link_left = source.geometric(cfg.link_on_mean);
     endfunction
 
     // Flow size: P(size >= n) = n ** (-1 / exponent), which is Zipf's law over flow ranks.
     function int flow_size();
       real draw;
       real size;
-      draw = 1.0 - uniform();
+      draw = 1.0 - source.uniform();
       size = (1.0 / draw) ** cfg.zipf_exponent;
       return size >= real'(cfg.size_limit) ? cfg.size_limit : int'($floor(size));
     endfunction
 
     function int burst(int flow);
       int length;
-      length = geometric(cfg.burst_mean);
+      length = source.geometric(cfg.burst_mean);
       return length < remaining[flow] ? length : remaining[flow];
     endfunction
 
     function int off_period();
       real length;
-      length = real'(cfg.off_min) * ((1.0 - uniform()) ** (-1.0 / cfg.off_shape));
+      length = real'(cfg.off_min) * ((1.0 - source.uniform()) ** (-1.0 / cfg.off_shape));
       return length >= 1.0e9 ? 1000000000 : int'($floor(length));
     endfunction
 
@@ -298,10 +356,11 @@ package cal_traffic_pkg;
     function int next_flow();
       int slot;
       int flow;
-      if (last_slot >= 0 && slots[last_slot] == last_flow && uniform() < cfg.same_flow_next) begin
+      if (last_slot >= 0 && slots[last_slot] == last_flow &&
+          source.uniform() < cfg.same_flow_next) begin
         slot = last_slot;
       end else begin
-        slot = $urandom_range(cfg.on_flows - 1);
+        slot = source.below(cfg.on_flows);
       end
       flow = slots[slot];
       record(flow);
@@ -330,8 +389,8 @@ package cal_traffic_pkg;
         link_left--;
         return 0;
       end
-      link_left = geometric(cfg.link_on_mean) - 1;
-      return geometric(cfg.link_off_mean);
+      link_left = source.geometric(cfg.link_on_mean) - 1;
+      return source.geometric(cfg.link_off_mean);
     endfunction
 
     // STATISTICS
