@@ -159,7 +159,10 @@ package cal_traffic_pkg;
     function int next_flow();
       int slot;
       int flow;
-      if (last_flow >= 0 && source.uniform() < cfg.same_flow_next) begin
+      bit repeat_flow;
+      repeat_flow = 1'b0;
+      if (last_flow >= 0) repeat_flow = source.uniform() < cfg.same_flow_next;
+      if (repeat_flow) begin
         flow = last_flow;
       end else begin
         slot = source.below(cfg.active_flows);
@@ -356,8 +359,16 @@ package cal_traffic_pkg;
     function int next_flow();
       int slot;
       int flow;
-      if (last_slot >= 0 && slots[last_slot] == last_flow &&
-          source.uniform() < cfg.same_flow_next) begin
+      bit stay;
+
+      // Draw only when the previous flow still holds its slot, and never inside a && term.
+      // A build without coverage was seen to make such a call even when the left side was
+      // false, which shifted the whole stream.
+      stay = 1'b0;
+      if (last_slot >= 0 && slots[last_slot] == last_flow) begin
+        stay = source.uniform() < cfg.same_flow_next;
+      end
+      if (stay) begin
         slot = last_slot;
       end else begin
         slot = source.below(cfg.on_flows);
