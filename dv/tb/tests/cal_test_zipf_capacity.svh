@@ -7,7 +7,9 @@ task automatic capacity_counters(output longint unsigned counts[NUM_COUNTERS]);
 endtask
 
 function automatic cal_frame_t capacity_trace_frame(input cal_flow_trace trace, input int flow);
-  if (!capacity_trace_frames.exists(flow)) capacity_trace_frames[flow] = trace.source.frame(30, 70);
+  if (!capacity_trace_frames.exists(flow)) begin
+    capacity_trace_frames[flow] = trace.frame_source.frame(30, 70);
+  end
   return capacity_trace_frames[flow];
 endfunction
 
@@ -23,27 +25,6 @@ endfunction
 function automatic real ratio(input longint unsigned part,
                                        input longint unsigned whole);
   return whole == 0 ? 0.0 : real'(part) / real'(whole);
-endfunction
-
-// Running checksum of the trace, printed so that builds can be compared
-function automatic longint unsigned trace_checksum(input longint unsigned sum, input int gap,
-                                                   input int flow, input cal_frame_t frame);
-  logic [415:0] record;
-  record = {
-    32'(gap),
-    32'(flow),
-    32'(frame.outer.l3),
-    frame.outer.src_addr,
-    frame.outer.dst_addr,
-    frame.outer.protocol,
-    frame.outer.src_port,
-    frame.outer.dst_port,
-    24'd0
-  };
-  for (int word = 0; word < 13; word++) begin
-    sum = (sum ^ 64'(record[32*word+:32])) * 64'h0000_0100_0000_01B3;
-  end
-  return sum;
 endfunction
 
 function automatic void check_range(input string name, input real value, input real low,

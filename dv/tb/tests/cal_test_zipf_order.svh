@@ -2,7 +2,7 @@
 cal_frame_t traffic_flows[int];
 
 function automatic cal_frame_t traffic_frame(input cal_traffic traffic, input int flow);
-  if (!traffic_flows.exists(flow)) traffic_flows[flow] = traffic.source.frame(30, 70);
+  if (!traffic_flows.exists(flow)) traffic_flows[flow] = traffic.frame_source.frame(30, 70);
   return traffic_flows[flow];
 endfunction
 

@@ -2,6 +2,28 @@
 package cal_traffic_pkg;
   import cal_frame_pkg::*;
 
+  // Running checksum of a trace over gap, flow and 5-tuple, to compare builds
+  function automatic longint unsigned trace_checksum(input longint unsigned sum, input int gap,
+                                                     input int flow, input cal_frame_t frame);
+    /* verilator no_inline_task */
+    logic [415:0] record;
+    record = {
+      32'(gap),
+      32'(flow),
+      32'(frame.outer.l3),
+      frame.outer.src_addr,
+      frame.outer.dst_addr,
+      frame.outer.protocol,
+      frame.outer.src_port,
+      frame.outer.dst_port,
+      24'd0
+    };
+    for (int word = 0; word < 13; word++) begin
+      sum = (sum ^ 64'(record[32*word+:32])) * 64'h0000_0100_0000_01B3;
+    end
+    return sum;
+  endfunction
+
   // MODEL PARAMETERS
   typedef struct {
     int  flows;           // flow population
@@ -28,9 +50,10 @@ package cal_traffic_pkg;
   endfunction
 
   // RANDOM SOURCE
-  // Every trace draws from a generator of its own, seeded from the test seed alone. The
+  // Every trace draws from generators of its own, seeded from the test seed alone. The
   // simulator's $urandom stream is shared with the rest of the testbench, so a trace drawn
-  // from it changes whenever other stimulus or the scheduling order changes.
+  // from it changes whenever other stimulus or the scheduling order changes. Flow frames come
+  // from a second generator, so the flow sequence does not depend on when a test draws them.
   class cal_random;
     longint unsigned state;
 
@@ -99,6 +122,7 @@ package cal_traffic_pkg;
   class cal_traffic;
     cal_traffic_cfg_t cfg;
     cal_random        source;
+    cal_random        frame_source;
     real              cdf              [];
     int               active           [];
     int               remaining        [];
@@ -118,6 +142,7 @@ package cal_traffic_pkg;
       real sum;
       this.cfg = cfg;
       source = new(seed);
+      frame_source = new(~seed);
       cdf = new[cfg.flows];
       sum = 0.0;
       for (int rank = 0; rank < cfg.flows; rank++) begin
@@ -266,6 +291,7 @@ package cal_traffic_pkg;
   class cal_flow_trace;
     cal_flow_trace_cfg_t cfg;
     cal_random           source;
+    cal_random           frame_source;
     int                  slots         [];
     int                  remaining     [int];
     int                  burst_left    [int];
@@ -288,6 +314,7 @@ package cal_traffic_pkg;
     function new(cal_flow_trace_cfg_t cfg, longint unsigned seed);
       this.cfg = cfg;
       source = new(seed);
+      frame_source = new(~seed);
       next_id = 0;
       headers = 0;
       window_fill = 0;
