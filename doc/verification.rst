@@ -103,6 +103,15 @@ Traffic model
 
 The parameters of both generators were fixed and committed before any hit ratio was measured on their traces, and they are never tuned on it. The document cited below is Hardware acceleration of traffic classifiers, whose Chapter 4 measures traffic locality and flow caching on four public traces.
 
+Each generator draws from a random source of its own (``cal_random``, an xorshift64* generator whose state is set from the seed by splitmix64). The flow frames come from a second source, seeded from the complement of the seed, so the flow sequence does not depend on when a test draws the frames. The seed is the test seed, from ``+seed`` or else from ``+verilator+seed``, so a trace depends on the seed alone. The traces used to call ``$urandom``, and the capacity trace of seed 32 had 23,604 flows in one release run, 20,150 in the next and 19,482 under the coverage build. Two causes were found.
+
+* The stream was shared with the flow frames, the padding bytes, the RSS key and the rule picks drawn by the same process, so a change in any of that stimulus moved the trace. This is the likely cause of the change between the two release runs, which was not reproduced.
+* ``next_flow`` drew its repeat chance as the last term of a ``&&``. Verilator without coverage called the draw even when the earlier terms were false, and with coverage it did not, so the two builds used different numbers of draws. The earlier generator, built alone with the ``make test`` flags, gave 21,881 flows at seed 32, and with the coverage flags 19,394. The draw now sits in its own ``if``.
+
+``zipf_order`` and ``zipf_capacity`` also reseed their own process from the test seed before they draw the RSS key and pick the rules, which still use ``$urandom``.
+
+``zipf_capacity`` prints a checksum of the gap, flow and 5-tuple of every header, after 1,000 headers (``trace_checksum_1000``) and at the end (``trace_checksum``), so that two builds can be compared. ``traffic_trace_seed32`` runs both generators in a testbench of their own (``dv/unit/traffic``). It builds each trace twice, once alone and once with other ``$urandom`` draws between the headers in its own process and in a clocked one, and checks that the two checksums agree and that the next seed gives another trace. With ``uniform`` changed to call ``$urandom``, both checks fail.
+
 Flow trace
 ~~~~~~~~~~
 
@@ -132,7 +141,7 @@ Flow trace
      - longer than any trace, because Section 4.2.2 says only the sampling duration limits the longest flows
    * - flow population
      - a fresh 5-tuple per flow
-     - follows from the sizes. The document gives no population, and the 200,000 headers of the test touch 22,809 flows
+     - follows from the sizes. The document gives no population, and the 200,000 headers of the test touch 19,953 flows at seed 32
    * - flows on the link at once
      - 3
      - Figure 4.1 (F(1) = 0.44, F(5) = 0.81). Of a grid of 2 to 4 flows, repeat chances of 0.2 to 0.4 and mean on periods of 4 to 16 headers, run on the trace statistics alone, this setting came nearest
@@ -185,7 +194,7 @@ The median inter-arrival distance is printed but not checked. Figure 4.1 allows 
 Results on the flow trace
 ~~~~~~~~~~~~~~~~~~~~~~~~~
 
-The full trace of 200,000 headers runs in about 55 seconds, so CI runs it as ``fce_zipf_capacity`` in ``make test`` and no shorter trace or separate target is needed. The figures below come from that line of ``dv/tests.list`` (seed 32).
+The full trace of 200,000 headers runs in about 55 seconds, so CI runs it as ``fce_zipf_capacity`` in ``make test`` and no shorter trace or separate target is needed. The figures below come from that line of ``dv/tests.list`` (seed 32), on the trace of the earlier generator. The test has not been run on the current trace, which touches 19,953 flows at seed 32, so no cache can do better than 1 - 19,953 / 200,000 = 0.9002 on it.
 
 .. list-table::
    :header-rows: 1
@@ -829,4 +838,4 @@ Every test in ``dv/tests.list`` was run by ``.ci/run`` (``make test``) on a clea
      - 4,100 cycles, polled
      - every test
 
-The capacity trace differs between builds for the same seed (23,604 flows and a hit ratio of 0.8820 before the registered APB read path, 19,482 and 0.9026 under the coverage build). We expect that its generator shares a random stream with other testbench activity, but this has not been confirmed.
+The hit ratios and probe counts of ``zipf_capacity`` and ``zipf_order`` above were measured on the traces of the earlier generator, whose flow count changed from build to build. The current generator was built alone, once with the ``make test`` flags and once with the coverage flags and a clocked process drawing ``$urandom``, and both builds gave the 200,000-header trace of ``zipf_capacity`` at seed 32 with 19,953 flows and the checksums ``97e8a8e172740c23`` after 1,000 headers and ``456412d6a1cf5f24`` at the end. ``tb_traffic`` gave the same 19,953 flows under both sets of flags. ``zipf_capacity``, ``zipf_order`` and ``frag_zipf`` have not been run on the current traces, because no ``tb_fce`` build finished in time.

@@ -103,7 +103,7 @@ Every figure below names the target that measured it. The test, formal and mutan
 |---|---|---|---|
 | Input stall cycles, all-hit 64-byte stream at 77.5% and at 100% of cycles | 0 | 0 and 0 | ``make test`` (``fce_line_rate``) |
 | Hit latency, largest | 12 cycles or less | 12 cycles | ``make test`` (``fce_line_rate``) |
-| Hit ratio on the capacity trace (20,150 flows, 200,000 headers) | 90% or more | 89.9%, missed | ``make test`` (``fce_zipf_capacity``) |
+| Hit ratio on the capacity trace (200,000 headers) | 90% or more | 89.9% on the earlier trace, missed, not yet run on the current trace | ``make test`` (``fce_zipf_capacity``) |
 | Hit ratio on the Zipf flow-order trace, cold cache (365 flows) | none | 98.2% | ``make test`` (``fce_zipf_order``) |
 | Probes per search, capacity trace and Zipf trace | none | 15.4 and 15.3 | ``make test`` (``fce_zipf_capacity``, ``fce_zipf_order``) |
 | Input stall cycles with 85% result readiness | none | 126,561 in 200,000 headers, 2,650 in 20,000 | ``make test`` (``fce_zipf_capacity``, ``fce_zipf_order``) |
@@ -116,6 +116,8 @@ Every figure below names the target that measured it. The test, formal and mutan
 | Line and branch coverage per unit | 90% of each in every unit | every unit at 96.4% or more (lowest: update controller, 96.7% of lines, 96.4% of branches), on the RTL before the last timing changes | ``make coverage`` |
 | Functional cover points | every point hit or listed | all but four hit, the four listed in ``doc/verification.rst`` | ``make coverage`` |
 | Coherence models | no error | both pass (3.76 million and 1.21 million states) | ``make model`` |
+
+The two Zipf traces have been drawn from a generator of their own since that run, so the hit ratio, probe and stall figures of ``fce_zipf_capacity`` and ``fce_zipf_order`` belong to the earlier traces.
 
 Synthesis (``make synth``) has not been run on this release. The figures below are from the last run, on the engine before its last three timing changes (the fragment decision at D taken from flops, the fragment results in a register file, the registered APB read data) and before the install buffer and relocation changes. A run started on this release had not finished synthesis when these figures were written.
 
@@ -152,8 +154,9 @@ Known issues
 
 Each line is a missed target, a failing test, an unbuilt feature or a known weakness, with its reason.
 
-- The hit ratio on the capacity trace is 89.9% against the target of 90% (``fce_zipf_capacity``, a known failure). The trace follows the flow statistics of the reference document "Hardware acceleration of traffic classifiers" (chapter on flow caching), and most of its flows are short: 20,150 flows in 200,000 headers, with about as many misses. Nearly every miss is the first header of a new flow, so no replacement policy or cache size would reach 90% on this trace. ``fce_zipf_order`` touches only 365 flows in 20,000 headers, so its 98.2% mostly reflects cold misses.
-- The capacity trace is not the same from one build to another for the same seed: 23,604 flows (88.2%) in the previous release's run, 20,150 (89.9%) in this one, and 19,482 (90.3%) under the coverage build. The figure therefore depends on the build. The likely cause, not yet confirmed, is that the trace generator shares a random stream with other testbench activity, and the test should take the trace from a generator of its own.
+- The hit ratio on the capacity trace has not been measured since the trace got a generator of its own (``fce_zipf_capacity``, a known failure). At seed 32 the current trace touches 19,953 flows in 200,000 headers, so no cache can do better than 90.02% on it, and the earlier trace gave 89.9%. The trace follows the flow statistics of the reference document "Hardware acceleration of traffic classifiers" (chapter on flow caching), where most flows are short. Nearly every miss is the first header of a new flow, so no replacement policy or cache size would raise the ratio. It moves with the seed by about as much as its distance from the target, and the earlier generator gave between 19,482 and 23,604 flows for the same trace definition. ``fce_zipf_order`` touches only a few hundred flows in 20,000 headers, so its 98.2% mostly reflects cold misses.
+- ``fce_zipf_capacity``, ``fce_zipf_order`` and ``fce_frag_zipf`` have not been run on the traces of the new generator, because no ``tb_fce`` build finished in time. The generator alone gives the same trace under the ``make test`` flags and under the coverage flags (``traffic_trace_seed32`` and ``doc/verification.rst``), but this has not been confirmed in ``tb_fce``.
+- Verilator built without coverage was seen to call a function that draws a random number as the last term of a ``&&`` even when the earlier terms were false, and with coverage it was not. This made the earlier capacity trace differ under the coverage build. The trace generator no longer draws inside a ``&&``, but the other draws of the testbench have not been checked for the same pattern, so other tests may get other stimulus under ``make coverage`` than under ``make test``.
 - ``make synth`` has not been run on this release (see Measured results), so the setup slack of the restructured fragment decision, the registered APB read path and the final flop count are not measured. The last run missed setup by 418.3 ps on the fragment decision path and by 195.9 ps on ``psel`` to ``prdata``, and met the flop limit with 37,033.
 - Layout is not closed. Only ``cal_miss_tracker`` reached detailed routing this release, and ``cal_hash`` in the previous one (60% of the first iteration, 5,169 violations). Both were stopped for time, and the detailed router needed about 11 GB for the miss tracker. The top assembly from unit abstracts has not been run, and it still needs a floorplan with a pin placement for each unit. The gate-level netlist test and the reset check from X of the release rules have not been run.
 - The fragment generation is 12 bits. A first fragment's write-back is taken for current if its entry was allocated a multiple of 4,096 times while the write-back was in flight, and no bound on that flight time has been proven (design review F1).
