@@ -6,8 +6,10 @@ task automatic capacity_counters(output longint unsigned counts[NUM_COUNTERS]);
   read_counters(counts);
 endtask
 
-function automatic cal_frame_t capacity_trace_frame(input int flow);
-  if (!capacity_trace_frames.exists(flow)) capacity_trace_frames[flow] = random_frame(30, 70);
+function automatic cal_frame_t capacity_trace_frame(input cal_flow_trace trace, input int flow);
+  if (!capacity_trace_frames.exists(flow)) begin
+    capacity_trace_frames[flow] = trace.frame_source.frame(30, 70);
+  end
   return capacity_trace_frames[flow];
 endfunction
 
@@ -44,15 +46,21 @@ task automatic test_zipf_capacity();
   longint unsigned lookups_after;
   real             hit_ratio;
   real             hit_ratio_after;
+  longint unsigned checksum;
   if (!$value$plusargs("headers=%d", headers)) headers = 200000;
   if (!$value$plusargs("ready=%d", ready_percent)) ready_percent = 85;
   full_size = headers >= 200000;
-  trace = new(cal_flow_trace_default());
+
+  // The RSS key, the rule picks and the padding bytes still come from $urandom. The process
+  // is reseeded from the test seed so that they, too, are the same in every build.
+  process::self().srandom(int'(test_seed()));
+  trace = new(cal_flow_trace_default(), test_seed());
   setup_engine();
   load_masks(NUM_GROUPS);
 
   // Rules from the first flows of the trace
-  for (int flow = 0; flow < 1024; flow++) rule_frames.push_back(capacity_trace_frame(flow));
+  for (int flow = 0; flow < 1024; flow++)
+    rule_frames.push_back(capacity_trace_frame(trace, flow));
   rules_from_frames(rule_frames, NUM_GROUPS, 256, 0);
   drain();
   clear_counters();
@@ -60,13 +68,18 @@ task automatic test_zipf_capacity();
   // Trace
   u_res.set_ready_percent(ready_percent);
   fill_header = -1;
+  checksum = 64'hCBF2_9CE4_8422_2325;
   foreach (at_fill[index]) at_fill[index] = 0;
   for (int index = 0; index < headers; index++) begin
-    int gap;
-    int flow;
-    gap  = trace.next_gap();
+    int         gap;
+    int         flow;
+    cal_frame_t frame;
+    gap = trace.next_gap();
     flow = trace.next_flow();
-    send_frame(capacity_trace_frame(flow), 0, gap);
+    frame = capacity_trace_frame(trace, flow);
+    checksum = trace_checksum(checksum, gap, flow, frame);
+    if (index == 999) measure("trace_checksum_1000", $sformatf("%016h", checksum));
+    send_frame(frame, 0, gap);
     if (trace.ended >= 0) capacity_trace_frames.delete(trace.ended);
 
     // The engine is drained once at the fill point so that the counters split the trace
@@ -92,6 +105,7 @@ task automatic test_zipf_capacity();
   lookups_after = lookups - at_fill[COUNT_HIT] - at_fill[COUNT_MISS];
   hit_ratio = ratio(counts[COUNT_HIT], lookups);
   hit_ratio_after = ratio(counts[COUNT_HIT] - at_fill[COUNT_HIT], lookups_after);
+  measure("trace_checksum", $sformatf("%016h", checksum));
   measure("headers", $sformatf("%0d", counts[COUNT_HEADER]));
   measure("hit_ratio", $sformatf("%0.4f", hit_ratio));
   measure("model_hit_ratio", $sformatf(
