@@ -40,3 +40,12 @@ export GDS_ALLOW_EMPTY = fake.*
 # FLOORPLAN
 export CORE_UTILIZATION = 40
 export PLACE_DENSITY = 0.55
+
+# ROUTING
+# Pin access runs on one thread and takes about half an hour on a 35,000-cell unit, and the
+# flow would run it twice, for the global router and again in the detailed router. The
+# incremental repair after global routing is skipped so that no cell moves after the first
+# run, and the detailed router reuses its access points. Timing is still signed off after
+# routing at both corners.
+export SKIP_INCREMENTAL_REPAIR = 1
+export DETAILED_ROUTE_ARGS = -droute_end_iter 64 -verbose 1 -drc_report_iter_step 1 -no_pin_access
