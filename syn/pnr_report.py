@@ -82,7 +82,9 @@ def main():
     for corner in corners:
         for check in ("setup", "hold"):
             worst = figures[(check, corner, "worst")]
-            if worst is not None and worst < 0:
+            if worst is None:
+                failures.append(f"no {check} path timed at {corner}")
+            elif worst < 0:
                 failures.append(f"negative {check} slack at {corner}")
     if failures:
         print(f"FAIL pnr {name}, " + ", ".join(failures))
