@@ -94,6 +94,11 @@ After each layout ``syn/pnr_report.py`` reads the report that ``syn/signoff.tcl`
 | Nets without routing | 0 |
 | Area, utilization, macros, power at WC and BC | none |
 
+Two settings in ``syn/config.mk`` shorten a layout run without changing what is signed off:
+
+- Pin access runs on one thread and took about half an hour on the 35,000-cell miss tracker. The stock flow runs it before global routing and again in the detailed router. We skip the flow's incremental repair after global routing, so no cell moves after the first run, and the detailed router reuses the stored access points (``-no_pin_access``). Timing is still repaired after clock tree synthesis and checked after routing at both corners.
+- The detailed router writes its violation report after every iteration from the first on (``5_route_drc.rpt-<iteration>.rpt``), so a run that is stopped for time still shows which violations were left and where. The log gives the counts by type and layer for every iteration, the initial route included.
+
 Measured results
 ----------------
 
