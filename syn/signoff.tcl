@@ -1,15 +1,23 @@
 set signoff [open $::env(REPORTS_DIR)/6_signoff.rpt w]
 
 # TIMING PER CORNER
-# Total negative slack sums the worst path to each failing endpoint.
+# The search returns the worst path of each path group (the clock and the asynchronous checks)
+# in group order, so the worst of them is taken by value. Total negative slack sums the worst
+# path to each failing endpoint.
 foreach corner $::env(CORNERS) {
   foreach {check delay} {setup max hold min} {
-    set worst [find_timing_paths -path_delay $delay -scenes $corner -group_path_count 1 \
-                 -endpoint_path_count 1]
-    if {[llength $worst] == 0} {
+    set worst ""
+    foreach path [find_timing_paths -path_delay $delay -scenes $corner -group_path_count 1 \
+                    -endpoint_path_count 1] {
+      set slack [get_property $path slack]
+      if {$worst eq "" || $slack < $worst} {
+        set worst $slack
+      }
+    }
+    if {$worst eq ""} {
       puts $signoff "$check $corner worst none"
     } else {
-      puts $signoff [format "%s %s worst %.1f" $check $corner [get_property [lindex $worst 0] slack]]
+      puts $signoff [format "%s %s worst %.1f" $check $corner $worst]
     }
     set total 0.0
     foreach path [find_timing_paths -path_delay $delay -scenes $corner -group_path_count 1000000 \
