@@ -150,7 +150,32 @@ Since that run, unit synthesis (``syn/synth.py --top <unit>``) gave ``cal_flow_c
 Layout results
 --------------
 
-One unit layout was run this release, ``cal_miss_tracker`` (``make pnr PNR_DESIGNS=cal_miss_tracker NUM_CORES=3``), on the RTL before the last fragment changes, which do not touch that unit. After global routing it had 35,473 cells at 42% utilization (5,063 um2), a worst setup slack of +829.5 ps at the slow corner with no negative slack, and a worst hold slack of +39.7 ps, with parasitics estimated from the global routes. Detailed routing ran for 65 minutes on three cores and reached 80% of its first iteration with 5,539 violations, and was stopped for time, so there is no sign-off figure. No other unit and no top assembly has a layout.
+One unit has a finished layout. The figures come from ``syn/pnr_report.py`` at the end of ``make pnr PNR_DESIGNS=cal_result_arb NUM_CORES=2``.
+
+| Figure | Target | ``cal_result_arb`` |
+|---|---|---|
+| Cells after synthesis | none | 1,863 |
+| Cell area, utilization | none | 279.8 um2, 44.0% |
+| Setup worst slack, WC and BC | 0 ps or more | +481.5 ps and +787.7 ps, total negative slack 0 |
+| Hold worst slack, WC and BC | 0 ps or more | +2.8 ps and +22.3 ps, total negative slack 0 |
+| Routing DRC violations | 0 | 0 (after 4 router iterations) |
+| Nets without routing | 0 | 0 |
+| Macros | none | 0 |
+| Power, WC and BC | none | 0.656 mW and 1.05 mW |
+
+At the slow corner the worst setup path runs from the input ``res_ready`` through logic to the output ``arb_frag_wb_result``, so it carries both port budgets. The worst hold path is the removal check from ``rst_n``. The sign-off figures were read again with the final report step alone (``do-6_report`` of the flow) after a fix to ``syn/signoff.tcl``, which had reported the worst slack of the first path group instead of the worst of all groups.
+
+The large units did not finish, and both runs were stopped for time. The machine was shared with other jobs and ran at a load of 20 to 36 on 8 cores while they ran.
+
+| Unit | Command | Furthest step | Best figures |
+|---|---|---|---|
+| ``cal_miss_tracker``, second attempt | ``make pnr PNR_DESIGNS=cal_miss_tracker NUM_CORES=3`` | pin access before global routing, 10,000 of about 23,900 cell groups after 22 minutes, stopped 106 minutes into the run | through clock tree synthesis the same as the first attempt: 38,299 instances, 5,063 um2 at 42%, setup +894.5 ps, hold +0.0 ps after 1,701 hold buffers (flow metrics after clock tree synthesis) |
+| ``cal_miss_tracker``, first attempt | the same | detailed routing, 80% of the initial route, 5,539 violations, after 65 minutes | after global routing: 35,473 cells after synthesis, 5,063 um2 at 42%, setup +829.5 ps, hold +39.7 ps (flow metrics with global route parasitics) |
+| ``cal_regs`` | ``make pnr PNR_DESIGNS=cal_regs NUM_CORES=2`` | detailed routing, 40% of the initial route with 702 violations after 19 minutes, stopped 98 minutes into the run | after global routing: 12,468 cells after synthesis, 15,236 instances with tap cells and hold buffers, 1,817 um2 at 45%, setup +571.3 ps, hold +13.4 ps, no congestion overflow (flow metrics with global route parasitics) |
+
+The first attempt at the miss tracker gave us no violation types, because its initial route never finished and the router prints them only at the end of an iteration. Its global routing had no overflow on any layer, with 36% of M2 and 29% of M3 used and under 9% of each layer above, and the unit has no macros. Nothing pointed to utilization, halos or layer adjustment, so the second attempt kept the floorplan and went after run time. Of its 65 minutes before the initial route, pin access took 28, and the detailed router spent another 30 on pin access before routing. In the second attempt pin access of ``cal_regs`` took 34 minutes (16 minutes of CPU) and ran once, as intended.
+
+We did not lay out ``cal_parser``, ``cal_flow_cache``, ``cal_frag_table``, ``cal_rule_search`` and ``cal_update_ctrl``, nor ``cal_hash`` in this release (the previous release stopped it at 60% of the initial route with 5,169 violations). The top assembly ``cal_fce`` was not attempted.
 
 Known issues
 ------------
@@ -160,7 +185,8 @@ Each line is a missed target, a failing test, an unbuilt feature or a known weak
 - The hit ratio on the capacity trace is 89.9% against the target of 90% (``fce_zipf_capacity``, a known failure). The trace follows the flow statistics of the reference document "Hardware acceleration of traffic classifiers" (chapter on flow caching), and most of its flows are short: 20,150 flows in 200,000 headers, with about as many misses. Nearly every miss is the first header of a new flow, so no replacement policy or cache size would reach 90% on this trace. ``fce_zipf_order`` touches only 365 flows in 20,000 headers, so its 98.2% mostly reflects cold misses.
 - The capacity trace is not the same from one build to another for the same seed: 23,604 flows (88.2%) in the previous release's run, 20,150 (89.9%) in this one, and 19,482 (90.3%) under the coverage build. The figure therefore depends on the build. The likely cause, not yet confirmed, is that the trace generator shares a random stream with other testbench activity, and the test should take the trace from a generator of its own.
 - ``make synth`` has not been run on this release (see Measured results), so the setup slack of the restructured fragment decision, the registered APB read path and the final flop count are not measured. The last run missed setup by 418.3 ps on the fragment decision path and by 195.9 ps on ``psel`` to ``prdata``, and met the flop limit with 37,033.
-- Layout is not closed. Only ``cal_miss_tracker`` reached detailed routing this release, and ``cal_hash`` in the previous one (60% of the first iteration, 5,169 violations). Both were stopped for time, and the detailed router needed about 11 GB for the miss tracker. The top assembly from unit abstracts has not been run, and it still needs a floorplan with a pin placement for each unit. The gate-level netlist test and the reset check from X of the release rules have not been run.
+- Layout is closed for ``cal_result_arb`` only. The second attempt at ``cal_miss_tracker`` and the first at ``cal_regs`` were stopped for time (see Layout results), and the best figures of the miss tracker are still those of its first attempt. Its first attempt spent an hour in two pin access runs before routing, and the detailed router needed about 11 GB. The other units and the top assembly have no layout, and the top assembly still needs a floorplan with a pin placement for each unit. The gate-level netlist test and the reset check from X of the release rules have not been run.
+- Every unit input has a minimum delay of 50 ps after the ideal clock edge, but the launching flop in the neighbouring unit sees the same clock tree latency as the capturing flop (about 180 to 215 ps in ``cal_regs``). The flow therefore repairs hold on nearly every input path. It inserted 1,701 hold buffers in ``cal_miss_tracker`` (6,107 endpoints, reset pins included), 299 in ``cal_regs`` and 84 in ``cal_result_arb``. These buffers are not needed at the top level and add cells to route. The minimum input delay of a unit should include that latency.
 - The fragment generation is 12 bits. A first fragment's write-back is taken for current if its entry was allocated a multiple of 4,096 times while the write-back was in flight, and no bound on that flight time has been proven (design review F1).
 - In ``frag_random_seed2`` a write-back reached an entry in the cycle a release or D read it, which a new assertion caught before the same-entry guard was added. The guard now makes the write-back wait, but which case sends a write-back to an entry whose result is already known has not been found. It may be linked to F1.
 - The specification does not say by when the sweep frees an expired series. The model assumes ``FRAG_TIMEOUT`` plus 2 ticks plus 64 cycles, and the fragment timeout checks depend on that.
