@@ -111,3 +111,4 @@ clean:
 
 include dv/mutants/Makefile.inc
 include dv/formal/Makefile.inc
+include dv/gls/Makefile.inc
