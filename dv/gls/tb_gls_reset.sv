@@ -4,7 +4,6 @@ module tb_gls_reset;
   import cal_pkg::*;
 
   localparam int unsigned ClockHalf = 1302;  // 384 MHz
-  localparam int unsigned ResetCycles = 8;
   localparam int unsigned FirstAccessWaitsMax = 8;
   localparam int unsigned AccessWaitsMax = 1;
   localparam int unsigned InitCyclesMax = 4096;
@@ -166,9 +165,11 @@ module tb_gls_reset;
   // Every flop and memory starts unknown. The reset falls from X at time zero, and the first
   // access is on the bus in the cycle the reset rises, so it waits out the synchronizer.
   int idle_cycles;
+  int reset_cycles;
 
   initial begin
-    if (!$value$plusargs("idle_cycles=%d", idle_cycles)) idle_cycles = InitCyclesMax + 1000;
+    if (!$value$plusargs("idle_cycles=%d", idle_cycles)) idle_cycles = InitCyclesMax + 200;
+    if (!$value$plusargs("reset_cycles=%d", reset_cycles)) reset_cycles = 2;
     checks = 0;
     errors = 0;
     cycle = 0;
@@ -191,7 +192,7 @@ module tb_gls_reset;
 
     rst_n = 1'b0;
     in_reset = 1'b1;
-    repeat (ResetCycles) @(posedge clk);
+    repeat (reset_cycles) @(posedge clk);
     @(negedge clk);
     rst_n = 1'b1;
     in_reset = 1'b0;
