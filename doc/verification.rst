@@ -792,6 +792,52 @@ Four cover points of ``cal_fce_cover`` were not hit. Each can be reached and nee
 
 All other cover points were hit, including the other three corner cases (``stale_fill_dropped_insert`` 21 times, ``set_all_ways_pending`` 4,622 times, ``deleted_index_reused_in_scrub`` 756 times), ``forced_fragment_slot`` (4), ``tracker_full``, ``merge_pool_full``, ``forced_install_slot`` and ``apb_first_cycle_after_reset`` (37).
 
+Gate-level simulation
+---------------------
+
+``make gls`` simulates the netlist written by ``make synth``. ``GLS_NETLIST`` names it and defaults to ``build/syn/results/asap7/cal_fce/base/1_2_yosys.v``, and the target fails at once when the file is missing. The memory macros are replaced by the behavioural models in ``dv/gls/``, which carry the macro names and the ports of the platform Liberty files. Their contents start unknown, and read data is X in any cycle that does not follow a read. A register file read that meets a write to the same row also returns X. An unknown enable, or an unknown address with the enable set, is reported as an error.
+
+There are two runs, and both must print ``RESULT PASS`` with no error line:
+
+* ``gls-reset`` runs ``dv/gls/tb_gls_reset.sv`` in Icarus with the platform's RVT cell models, so every flop and every macro row starts at X. ``rst_n`` falls at time zero and is held low for 2 cycles (``+reset_cycles``). While it is low, ``hdr_ready``, ``res_valid`` and ``pready`` must be 0. A read of ``ID`` is put on the bus in the cycle ``rst_n`` rises and must return 0xCA1F0100 within 8 wait cycles. From then on ``hdr_ready``, ``res_valid``, ``pready`` and ``pslverr`` must be 0 or 1 at every rising edge, through 4,296 idle cycles (``+idle_cycles``), which cover the init sweep, and through reads of ``ID``, ``CTRL``, ``STATUS``, ``VXLAN_PORT`` and ``FRAG_TIMEOUT``. Each of these reads must return its reset value, ``STATUS.init_done`` included, with at most one wait cycle.
+* ``gls-<test>`` runs one top-level test of ``tb_fce`` in Verilator, ``fce_line_rate`` by default (``GLS_TEST``), with the plusargs of its line in ``dv/tests.list``. The reference model checks every result as in RTL simulation.
+
+Verilator cannot read the UDP tables of the cell models, so ``dv/gls/flatten.tcl`` first has Yosys replace every standard cell by the logic of its Liberty function. The units that synthesis keeps as modules stay modules, and each is written to a file of its own under its RTL name. The whole netlist in one Verilator run needs more memory than a shared host has, so each unit is verilated on its own with ``--lib-create`` into a library and a wrapper module of the same name and ports, and compiled at ``-O0``. The testbench build then reads the top level of the netlist and the wrappers. Verilator reports combinational loops through the wrappers (``UNOPTFLAT``), because a wrapper updates all its outputs whenever an input changes. They cost evaluation time only.
+
+The gate-level file list ``dv/gls/tb_fce_gls.f`` keeps the port checker ``cal_fce_sva`` and leaves out every other checker of ``dv/tb_fce.f``. These are bound to RTL modules that do not exist in the netlist, or connect to internal signals whose names synthesis does not keep:
+
+* the unit checkers of the parser, hash, registers, flow cache, miss tracker, rule search, update controller, fragment table and result arbiter;
+* the RAM wrapper checkers ``cal_sram_sp_checker`` and ``cal_regfile_checker``;
+* ``cal_fce_frag_sva``, which checks the fragment table connection inside ``cal_fce``.
+
+The testbench itself makes no hierarchical reference into the design.
+
+Gate-level results
+~~~~~~~~~~~~~~~~~~
+
+The two halves of ``make gls`` were run as ``make gls-reset`` and ``make gls-test`` on the netlist of this release (``make synth``, 10 modules, 51 MB of Verilog). The host was shared with seven other builds at a load average near 20, and memory ran out several times.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 22 18 60
+
+   * - Run
+     - Netlist
+     - Result
+   * - ``gls-reset``
+     - release
+     - pass, 4,349 checks in 1,636 s (4,296 idle cycles after reset, ``STATUS.init_done`` set). All 39 bits of the result data outputs were still X at the end, which shows that the run started from unknown state.
+   * - ``gls-fce_line_rate``
+     - release
+     - not finished when these notes were written. The first build was stopped after its flattening had stalled for 20 minutes with the host out of memory, and the second was started too late.
+   * - ``gls-fce_line_rate``
+     - earlier netlist
+     - built, linked and ran, then failed at the first ``STATUS`` poll, because that netlist predates the registered APB read data and answers a read with no wait cycle where ``tb_fce`` now requires one. This run shows that the unit libraries, the wrappers and the testbench work together. It says nothing about the release netlist.
+
+The earlier netlist comes from ``make synth`` of an older commit, from before the fragment table was connected. On it, ``gls-reset`` ran for 1,217 cycles after reset with every control output known and every register read correct, except ``STATUS.init_done``, which was still 0 because the init sweep needs 4,096 cycles.
+
+Icarus needs about 0.2 s of CPU time per cycle of the netlist during the init sweep, so ``gls-reset`` takes 15 to 30 minutes. Verilator builds of the whole flattened netlist in one run were stopped by the out-of-memory killer at 3.3 to 3.7 GB, also with ``--hierarchical``, whose first pass reads the whole netlist. Verilating the largest unit, the flow cache, on its own took 101 s and 1.1 GB.
+
 Status
 ------
 

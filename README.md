@@ -72,6 +72,7 @@ make lint test elab
 | ``make elab`` | Yosys reads the whole design and fails on a latch, a combinational loop, an undriven or a multiply driven net, or a combinational path from an input port to an output port, and checks the RAM macro mapping |
 | ``make model`` | the Murphi coherence models (needs the Debian package ``rumur``), outside CI |
 | ``make synth`` | ASAP7 synthesis of ``cal_fce`` with every unit kept as its own level, and OpenSTA at the slow corner, with cells, flops and worst path of each unit, outside CI |
+| ``make gls`` | the netlist of ``make synth`` (or ``GLS_NETLIST``) from unknown state through reset in Icarus, and one top-level test (``GLS_TEST``, ``fce_line_rate`` by default) in Verilator, outside CI |
 | ``make pnr`` | ASAP7 layout of each unit with the OpenROAD flow and then of ``cal_fce`` from the unit abstracts, with the sign-off figures of each layout, outside CI |
 | ``make mutants`` | the planted-fault runs of ``dv/mutants``, which record their results in the table, outside CI |
 | ``make mutants-check`` | the rows of the units in ``MUTANT_UNITS``, one PASS, FAIL or KNOWN line a row, run by ``.ci/run`` |
@@ -142,6 +143,16 @@ Per unit, from the same ``make synth`` run (worst setup slack of the paths that 
 
 Since that run, unit synthesis (``syn/synth.py --top <unit>``) gave ``cal_flow_cache`` 77,960 cells (was 80,038 alone), ``cal_update_ctrl`` 22,403 cells (was 24,384 alone) and ``cal_regs`` +717.2 ps worst slack alone. These are units on their own, with every port budgeted as a top-level port.
 
+Gate-level results
+------------------
+
+``make gls`` runs the netlist of ``make synth`` with behavioural models of the memory macros (``dv/gls/``). Its two halves were run on the netlist of this release as ``make gls-reset`` and ``make gls-test``.
+
+| Check | Rule | Result | Measured by |
+|---|---|---|---|
+| Reset from X in Icarus, control outputs after reset | ``hdr_ready``, ``res_valid``, ``pready``, ``pslverr`` never X, ``ID`` read in the first cycle after reset | pass (4,349 checks, 1,636 s) | ``make gls`` (``gls-reset``) |
+| Top-level test ``fce_line_rate`` on the netlist in Verilator | every result equal to the reference model | not finished, see Known issues | ``make gls`` (``gls-fce_line_rate``) |
+
 Layout results
 --------------
 
@@ -155,7 +166,9 @@ Each line is a missed target, a failing test, an unbuilt feature or a known weak
 - The hit ratio on the capacity trace is 89.9% against the target of 90% (``fce_zipf_capacity``, a known failure). The trace follows the flow statistics of the reference document "Hardware acceleration of traffic classifiers" (chapter on flow caching), and most of its flows are short: 20,150 flows in 200,000 headers, with about as many misses. Nearly every miss is the first header of a new flow, so no replacement policy or cache size would reach 90% on this trace. ``fce_zipf_order`` touches only 365 flows in 20,000 headers, so its 98.2% mostly reflects cold misses.
 - The capacity trace is not the same from one build to another for the same seed: 23,604 flows (88.2%) in the previous release's run, 20,150 (89.9%) in this one, and 19,482 (90.3%) under the coverage build. The figure therefore depends on the build. The likely cause, not yet confirmed, is that the trace generator shares a random stream with other testbench activity, and the test should take the trace from a generator of its own.
 - ``make synth`` has not been run on this release (see Measured results), so the setup slack of the restructured fragment decision, the registered APB read path and the final flop count are not measured. The last run missed setup by 418.3 ps on the fragment decision path and by 195.9 ps on ``psel`` to ``prdata``, and met the flop limit with 37,033.
-- Layout is not closed. Only ``cal_miss_tracker`` reached detailed routing this release, and ``cal_hash`` in the previous one (60% of the first iteration, 5,169 violations). Both were stopped for time, and the detailed router needed about 11 GB for the miss tracker. The top assembly from unit abstracts has not been run, and it still needs a floorplan with a pin placement for each unit. The gate-level netlist test and the reset check from X of the release rules have not been run.
+- Layout is not closed. Only ``cal_miss_tracker`` reached detailed routing this release, and ``cal_hash`` in the previous one (60% of the first iteration, 5,169 violations). Both were stopped for time, and the detailed router needed about 11 GB for the miss tracker. The top assembly from unit abstracts has not been run, and it still needs a floorplan with a pin placement for each unit.
+- The top-level test on the release netlist (``make gls``, ``gls-fce_line_rate``) has not finished. Verilator runs out of memory on the whole flattened netlist on a shared host, so ``make gls`` builds each unit as a library of its own, which takes about 20 minutes for the units and as long again for the testbench. The flow was built and run end to end on an older netlist only, where the test failed at once on the APB wait cycles of that older RTL. ``doc/verification.rst`` has the details.
+- Only the port checker ``cal_fce_sva`` runs at gate level. The unit, RAM wrapper and fragment connection checkers are bound to RTL modules or internal signals that the netlist does not have.
 - The fragment generation is 12 bits. A first fragment's write-back is taken for current if its entry was allocated a multiple of 4,096 times while the write-back was in flight, and no bound on that flight time has been proven (design review F1).
 - In ``frag_random_seed2`` a write-back reached an entry in the cycle a release or D read it, which a new assertion caught before the same-entry guard was added. The guard now makes the write-back wait, but which case sends a write-back to an entry whose result is already known has not been found. It may be linked to F1.
 - The specification does not say by when the sweep frees an expired series. The model assumes ``FRAG_TIMEOUT`` plus 2 ticks plus 64 cycles, and the fragment timeout checks depend on that.
