@@ -1159,7 +1159,7 @@ The testbench itself makes no hierarchical reference into the design.
 Gate-level results
 ~~~~~~~~~~~~~~~~~~
 
-The two halves of ``make gls`` were run as ``make gls-reset`` and ``make gls-test`` on the netlist of this release (``make synth``, 10 modules, 51 MB of Verilog). The host was shared with seven other builds at a load average near 20, and memory ran out several times.
+The two halves of ``make gls`` were run as ``make gls-reset`` and ``make gls-test`` on the netlist of ``make synth`` of this release (10 modules, 51 MB of Verilog), which predates the refusal of a repeated empty fragment range. The host was shared with seven other builds at a load average near 20, and memory ran out several times.
 
 .. list-table::
    :header-rows: 1
@@ -1173,7 +1173,7 @@ The two halves of ``make gls`` were run as ``make gls-reset`` and ``make gls-tes
      - pass, 4,349 checks in 1,636 s (4,296 idle cycles after reset, ``STATUS.init_done`` set). All 39 bits of the result data outputs were still X at the end, which shows that the run started from unknown state.
    * - ``gls-fce_line_rate``
      - release
-     - not finished when these notes were written. The first build was stopped after its flattening had stalled for 20 minutes with the host out of memory, and the second was started too late.
+     - pass, 48,381 checks in 278 s of simulation, 0 stall cycles at 77.5% and 100% load, hit latency 12 cycles, the same figures as in RTL simulation. The flattening and the unit libraries come from a ``make gls-test`` run whose testbench build was stopped. The testbench build (about 8 minutes) and the run were then done with the two commands that ``make -n gls-test`` prints for them.
    * - ``gls-fce_line_rate``
      - earlier netlist
      - built, linked and ran, then failed at the first ``STATUS`` poll, because that netlist predates the registered APB read data and answers a read with no wait cycle where ``tb_fce`` now requires one. This run shows that the unit libraries, the wrappers and the testbench work together. It says nothing about the release netlist.

@@ -126,7 +126,7 @@ Every figure below names the target that measured it. The test, formal and mutan
 
 The two Zipf traces have been drawn from a generator of their own since that run, so the hit ratio, probe and stall figures of ``fce_zipf_capacity`` and ``fce_zipf_order`` belong to the earlier traces.
 
-Synthesis (``make synth``) was run on this release and meets both targets. Setup is timed with OpenSTA at the slow corner before placement, on data pins only, with the port budgets of ``syn/constraint.sdc``.
+Synthesis (``make synth``) was run on this release and meets both targets. The refusal of a repeated empty fragment range (a few gates in ``cal_frag_ranges`` and ``cal_frag_decide``) was added after the run and has not been synthesized. Setup is timed with OpenSTA at the slow corner before placement, on data pins only, with the port budgets of ``syn/constraint.sdc``.
 
 | Figure | Target | Result | Measured by |
 |---|---|---|---|
@@ -154,12 +154,12 @@ The worst path of the engine starts at the fragment table's state RAM read regis
 Gate-level results
 ------------------
 
-``make gls`` runs the netlist of ``make synth`` with behavioural models of the memory macros (``dv/gls/``). Its two halves were run on the netlist of this release as ``make gls-reset`` and ``make gls-test``.
+``make gls`` runs the netlist of ``make synth`` with behavioural models of the memory macros (``dv/gls/``). Its two halves were run as ``make gls-reset`` and ``make gls-test`` on the netlist whose figures are given under Synthesis. That netlist predates the refusal of a repeated empty fragment range in ``cal_frag_ranges``, the only RTL change made after it.
 
 | Check | Rule | Result | Measured by |
 |---|---|---|---|
 | Reset from X in Icarus, control outputs after reset | ``hdr_ready``, ``res_valid``, ``pready``, ``pslverr`` never X, ``ID`` read in the first cycle after reset | pass (4,349 checks, 1,636 s) | ``make gls`` (``gls-reset``) |
-| Top-level test ``fce_line_rate`` on the netlist in Verilator | every result equal to the reference model | not finished, see Known issues | ``make gls`` (``gls-fce_line_rate``) |
+| Top-level test ``fce_line_rate`` on the netlist in Verilator | every result equal to the reference model | pass (48,381 checks, 278 s), 0 stall cycles at 77.5% and 100% load, hit latency 12 | ``make gls`` (``gls-fce_line_rate``) |
 
 Layout results
 --------------
@@ -201,7 +201,7 @@ Each line is a missed target, a failing test, an unbuilt feature or a known weak
 - Verilator built without coverage was seen to call a function that draws a random number as the last term of a ``&&`` even when the earlier terms were false, and with coverage it was not. This made the earlier capacity trace differ under the coverage build. The trace generator no longer draws inside a ``&&``, but the other draws of the testbench have not been checked for the same pattern, so other tests may get other stimulus under ``make coverage`` than under ``make test``.
 - Layout is closed for ``cal_result_arb`` only. The second attempt at ``cal_miss_tracker`` and the first at ``cal_regs`` were stopped for time (see Layout results), and the best figures of the miss tracker are still those of its first attempt. Its first attempt spent an hour in two pin access runs before routing, and the detailed router needed about 11 GB. The other units and the top assembly have no layout, and the top assembly still needs a floorplan with a pin placement for each unit. The gate-level netlist test and the reset check from X of the release rules have not been run.
 - Every unit input has a minimum delay of 50 ps after the ideal clock edge, but the launching flop in the neighbouring unit sees the same clock tree latency as the capturing flop (about 180 to 215 ps in ``cal_regs``). The flow therefore repairs hold on nearly every input path. It inserted 1,701 hold buffers in ``cal_miss_tracker`` (6,107 endpoints, reset pins included), 299 in ``cal_regs`` and 84 in ``cal_result_arb``. These buffers are not needed at the top level and add cells to route. The minimum input delay of a unit should include that latency.
-- The top-level test on the release netlist (``make gls``, ``gls-fce_line_rate``) has not finished. Verilator runs out of memory on the whole flattened netlist on a shared host, so ``make gls`` builds each unit as a library of its own, which takes about 20 minutes for the units and as long again for the testbench. The flow was built and run end to end on an older netlist only, where the test failed at once on the APB wait cycles of that older RTL. ``doc/verification.rst`` has the details.
+- ``make gls`` needs about an hour on a shared host, because Verilator runs out of memory on the whole flattened netlist, so each unit is built as a library of its own. Only ``fce_line_rate`` has been run on the netlist.
 - Only the port checker ``cal_fce_sva`` runs at gate level. The unit, RAM wrapper and fragment connection checkers are bound to RTL modules or internal signals that the netlist does not have.
 - The fragment generation is 12 bits, and a first fragment's write-back is taken for current when its entry was allocated a multiple of 4,096 times while the write-back was in flight (design review F1). One entry can be allocated at every header at D, by single-fragment datagrams whose first fragment has a parser exception, so 4,096 allocations take 10.7 us at 384 MHz. The specification bounds no part of the path of a first fragment through the miss tracker, so the case is not excluded. ``frag_generation_wrap`` reproduces it at the unit level and is a known failure.
 - A first fragment without payload shares no byte with its series, so a series can take it beside its real first fragment. Both write back, and the later write-back replaces the series result, so fragments that leave between the two carry the earlier one. At the top level the empty first fragment is classified on whatever bytes follow its IP header, so the two results can differ. The specification does not say which result such a series keeps. This is the sequence that sent a write-back to an entry with a known result in ``frag_random_seed2`` (design review T2).
