@@ -205,7 +205,7 @@ Each line is a missed target, a failing test, an unbuilt feature or a known weak
 - Only the port checker ``cal_fce_sva`` runs at gate level. The unit, RAM wrapper and fragment connection checkers are bound to RTL modules or internal signals that the netlist does not have.
 - The fragment generation is 12 bits, and a first fragment's write-back is taken for current when its entry was allocated a multiple of 4,096 times while the write-back was in flight (design review F1). One entry can be allocated at every header at D, by single-fragment datagrams whose first fragment has a parser exception, so 4,096 allocations take 10.7 us at 384 MHz. The specification bounds no part of the path of a first fragment through the miss tracker, so the case is not excluded. ``frag_generation_wrap`` reproduces it at the unit level and is a known failure.
 - A first fragment without payload shares no byte with its series, so a series can take it beside its real first fragment. Both write back, and the later write-back replaces the series result, so fragments that leave between the two carry the earlier one. At the top level the empty first fragment is classified on whatever bytes follow its IP header, so the two results can differ. The specification does not say which result such a series keeps. This is the sequence that sent a write-back to an entry with a known result in ``frag_random_seed2`` (design review T2).
-- The fragment table refuses an empty byte range that repeats a held empty range with ``FRAG_OVERLAP``, as ``doc/interface.rst`` requires for an exact duplicate. The unit testbench's model has this rule, but the top-level reference model does not, so a top-level test that repeats an empty fragment would report a false mismatch. No top-level test sends one.
+- The fragment table refuses an empty byte range that repeats a held empty range with ``FRAG_OVERLAP``, as ``doc/interface.rst`` requires for an exact duplicate. The unit testbench's model has this rule, but the top-level reference model does not, so a top-level test that repeats an empty fragment would report a false mismatch. The top-level fragment tests cut pieces of 48 bytes or more, so they never send an empty range twice.
 - The specification does not say by when the sweep frees an expired series. The model assumes ``FRAG_TIMEOUT`` plus 2 ticks plus 64 cycles, and the fragment timeout checks depend on that.
 - The fragment table's same-cycle paths (an allocation in the cycle a younger header reads its set, design review F3, and the state forwarded into the head register) are reached only by random tests through the register file model's random read data, with no directed test.
 - The ``FRAG_TIMEOUT`` counter event fires when the result arbiter takes a timed-out fragment into the port register, which can be a few cycles before its transfer, so a counter read in between can be one ahead of the transfers seen at the port.
