@@ -194,7 +194,7 @@ The median inter-arrival distance is printed but not checked. Figure 4.1 allows 
 Results on the flow trace
 ~~~~~~~~~~~~~~~~~~~~~~~~~
 
-The full trace of 200,000 headers runs in about 55 seconds, so CI runs it as ``fce_zipf_capacity`` in ``make test`` and no shorter trace or separate target is needed. The figures below come from that line of ``dv/tests.list`` (seed 32), on the trace of the earlier generator. The test has not been run on the current trace, which touches 19,953 flows at seed 32, so no cache can do better than 1 - 19,953 / 200,000 = 0.9002 on it.
+The full trace of 200,000 headers runs in about 55 seconds, so CI runs it as ``fce_zipf_capacity`` in ``make test`` and no shorter trace or separate target is needed. The figures below come from that line of ``dv/tests.list`` (seed 32), in the ``.ci/run`` of the release.
 
 .. list-table::
    :header-rows: 1
@@ -203,39 +203,39 @@ The full trace of 200,000 headers runs in about 55 seconds, so CI runs it as ``f
    * - Figure
      - Value
    * - distinct flows
-     - 22,809
+     - 19,953
    * - headers sent when every cache way was valid
-     - 49,856
+     - 50,496
    * - hit ratio, whole trace
-     - 0.8859 (target 0.90, missed)
+     - 0.9002 (target 0.90, met)
    * - hit ratio after the cache filled
-     - 0.8888 over 150,144 lookups
+     - 0.9100 over 149,504 lookups
    * - misses and searches
-     - 22,813
+     - 19,956
    * - evictions
-     - 20,765
+     - 17,908
    * - merges
-     - 51,172
+     - 46,308
    * - probes per search
-     - 13.46
+     - 15.97
    * - input stall cycles
-     - 113,003
+     - 131,313
    * - F(1) and F(5)
-     - 0.438 and 0.801
+     - 0.438 and 0.799
    * - distinct flows per 512 headers, 90th percentile
-     - 98
+     - 94
    * - flows of 4 and of 64 headers or fewer
-     - 0.801 and 0.986
+     - 0.801 and 0.985
    * - headers in flows longer than 100 headers
-     - 0.511
+     - 0.586
    * - median inter-arrival distance
      - 2 headers
 
-Results, per-flow order and the HIT, MISS, FILL, EVICT and SEARCH counts equal the model at the fill point and at the end, and every trace statistic is inside its range. The test fails only on the hit ratio, and it is listed in ``dv/known_failures.txt``.
+Results, per-flow order and the HIT, MISS, FILL, EVICT and SEARCH counts equal the model at the fill point and at the end, and every trace statistic is inside its range. The hit ratio meets the target by 0.0002.
 
-The misses exceed the distinct flows by 4, so nearly every miss is the first header of a new flow. No cache can do better than 1 - 22,809 / 200,000 = 0.886 on this trace, and the cache reaches it. Replacement and size are therefore not what limits the hit ratio. The limit is the share of headers that open a flow (11.4%), which follows from the flow-size law of Figure 4.2, where most flows are short. The trace is not changed to meet the target.
+The misses exceed the distinct flows by 3, so nearly every miss is the first header of a new flow. No cache can do better than 1 - 19,953 / 200,000 = 0.9002 on this trace, and the cache reaches it. Earlier draws of the same trace definition from the shared random stream touched between 19,482 and 23,990 flows, so the pass depends on the draw, not on the design. Replacement and size are therefore not what limits the hit ratio. The limit is the share of headers that open a flow (10.0%), which follows from the flow-size law of Figure 4.2, where most flows are short. The trace is not changed to meet the target.
 
-The input stalls come from the miss path. At 77.5% load the trace asks for a rule search on about one cycle in eleven, and each search takes 13.46 probes on average.
+The input stalls come from the miss path. At 77.5% load the trace asks for a rule search on about one cycle in eleven, and each search takes 15.97 probes on average.
 
 Fixed population
 ~~~~~~~~~~~~~~~~
@@ -1185,7 +1185,7 @@ Icarus needs about 0.2 s of CPU time per cycle of the netlist during the init sw
 Status
 ------
 
-Every test in ``dv/tests.list`` was run by ``.ci/run`` (``make test``) on a clean clone of the release, fragment table connected, with every checker of ``dv/tb_*.f`` bound and random initial state. 91 tests passed. The one test listed in ``dv/known_failures.txt``, ``zipf_capacity``, failed on its hit ratio only. The figures below come from that run.
+Every test in ``dv/tests.list`` was run by ``.ci/run`` (``make test``) on a clean clone of the release, fragment table connected, with every checker of ``dv/tb_*.f`` bound and random initial state. 99 tests passed. The one test listed in ``dv/known_failures.txt``, ``frag_generation_wrap``, failed as listed. The figures below come from that run.
 
 .. list-table::
    :header-rows: 1
@@ -1200,14 +1200,14 @@ Every test in ``dv/tests.list`` was run by ``.ci/run`` (``make test``) on a clea
    * - hit latency, largest
      - 12 cycles
      - ``line_rate``
-   * - hit ratio, capacity trace of 20,150 flows in 200,000 headers
-     - 0.8992, target of 0.90 missed
+   * - hit ratio, capacity trace of 19,953 flows in 200,000 headers
+     - 0.9002, target of 0.90 met
      - ``zipf_capacity``
-   * - hit ratio, Zipf trace on a cold cache (365 flows)
-     - 0.9818
+   * - hit ratio, Zipf trace on a cold cache (328 flows)
+     - 0.9836
      - ``zipf_order``
    * - probes per search
-     - 15.36 and 15.28
+     - 15.97 and 15.72
      - ``zipf_capacity``, ``zipf_order``
    * - parked fragment to result after the first fragment's result, largest
      - 38 cycles, bound 1,024
@@ -1219,9 +1219,9 @@ Every test in ``dv/tests.list`` was run by ``.ci/run`` (``make test``) on a clea
      - 4,100 cycles, polled
      - every test
 
-The hit ratios and probe counts of ``zipf_capacity`` and ``zipf_order`` above were measured on the traces of the earlier generator, whose flow count changed from build to build. The current generator was built alone, once with the ``make test`` flags and once with the coverage flags and a clocked process drawing ``$urandom``, and both builds gave the 200,000-header trace of ``zipf_capacity`` at seed 32 with 19,953 flows and the checksums ``97e8a8e172740c23`` after 1,000 headers and ``456412d6a1cf5f24`` at the end. ``tb_traffic`` gave the same 19,953 flows under both sets of flags. ``zipf_capacity``, ``zipf_order`` and ``frag_zipf`` have not been run on the current traces, because no ``tb_fce`` build finished in time.
+The current trace generator was also built alone, once with the ``make test`` flags and once with the coverage flags and a clocked process drawing ``$urandom``, and both builds gave the 200,000-header trace of ``zipf_capacity`` at seed 32 with 19,953 flows and the checksums ``97e8a8e172740c23`` after 1,000 headers and ``456412d6a1cf5f24`` at the end. ``zipf_capacity`` in ``tb_fce`` printed the same two checksums.
 
-The five tests ``store_full``, ``fill_slot``, ``held_update``, ``frag_merge_timeout`` and ``reset_access`` were added after that run. They and ``frag_miss_timeout`` were run with ``make test TESTS=... JOBS=3`` on their own, not in a full regression, and all six passed with every checker bound. Their figures:
+The five tests ``store_full``, ``fill_slot``, ``held_update``, ``frag_merge_timeout`` and ``reset_access`` passed in that run, with every checker bound. Their figures:
 
 .. list-table::
    :header-rows: 1

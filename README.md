@@ -109,10 +109,10 @@ Every figure below names the target that measured it. The test, formal and mutan
 |---|---|---|---|
 | Input stall cycles, all-hit 64-byte stream at 77.5% and at 100% of cycles | 0 | 0 and 0 | ``make test`` (``fce_line_rate``) |
 | Hit latency, largest | 12 cycles or less | 12 cycles | ``make test`` (``fce_line_rate``) |
-| Hit ratio on the capacity trace (200,000 headers) | 90% or more | 89.9% on the earlier trace, missed, not yet run on the current trace | ``make test`` (``fce_zipf_capacity``) |
-| Hit ratio on the Zipf flow-order trace, cold cache (365 flows) | none | 98.2% | ``make test`` (``fce_zipf_order``) |
-| Probes per search, capacity trace and Zipf trace | none | 15.4 and 15.3 | ``make test`` (``fce_zipf_capacity``, ``fce_zipf_order``) |
-| Input stall cycles with 85% result readiness | none | 126,561 in 200,000 headers, 2,650 in 20,000 | ``make test`` (``fce_zipf_capacity``, ``fce_zipf_order``) |
+| Hit ratio on the capacity trace (19,953 flows, 200,000 headers) | 90% or more | 90.02%, met by a margin of 0.02% (see Known issues) | ``make test`` (``fce_zipf_capacity``) |
+| Hit ratio on the Zipf flow-order trace, cold cache (328 flows) | none | 98.4% | ``make test`` (``fce_zipf_order``) |
+| Probes per search, capacity trace and Zipf trace | none | 16.0 and 15.7 | ``make test`` (``fce_zipf_capacity``, ``fce_zipf_order``) |
+| Input stall cycles with 85% result readiness | none | 131,313 in 200,000 headers, 2,694 in 20,000 | ``make test`` (``fce_zipf_capacity``, ``fce_zipf_order``) |
 | Parked fragment released after its first fragment's result, largest, dense stream | 1,024 cycles (test plan) | 38 cycles | ``make test`` (``fce_frag_dense``) |
 | Rule update commit, largest of 1,000 random commands under 64-byte line-rate traffic | 3,000 cycles or less | 826 cycles | ``make test`` (``fce_rule_update_hitless``) |
 | Rules refused while loading 4,096 random rules over 16 masks | 0 | 0 on three seeds | ``make test`` (``fce_capacity_seed1`` to ``3``, ``search_capacity_seed1`` to ``3``) |
@@ -123,8 +123,6 @@ Every figure below names the target that measured it. The test, formal and mutan
 | Toggle coverage per unit, 30 unit tests | none | parser 86.6%, flow cache 92.7%, fragment table 94.7%, result arbiter 84.7%, other units not measured | ``make coverage`` |
 | Functional cover points | every point hit or listed | 53 of 108 hit, the 55 others belong to tests that did not run, listed in ``doc/verification.rst`` | ``make coverage`` |
 | Coherence models | no error | both pass (3.76 million and 1.21 million states) | ``make model`` |
-
-The two Zipf traces have been drawn from a generator of their own since that run, so the hit ratio, probe and stall figures of ``fce_zipf_capacity`` and ``fce_zipf_order`` belong to the earlier traces.
 
 Synthesis (``make synth``) was run on this release and meets both targets. The refusal of a repeated empty fragment range (a few gates in ``cal_frag_ranges`` and ``cal_frag_decide``) was added after the run and has not been synthesized. Setup is timed with OpenSTA at the slow corner before placement, on data pins only, with the port budgets of ``syn/constraint.sdc``.
 
@@ -196,8 +194,7 @@ Known issues
 
 Each line is a missed target, a failing test, an unbuilt feature or a known weakness, with its reason.
 
-- The hit ratio on the capacity trace has not been measured since the trace got a generator of its own (``fce_zipf_capacity``, a known failure). At seed 32 the current trace touches 19,953 flows in 200,000 headers, so no cache can do better than 90.02% on it, and the earlier trace gave 89.9%. The trace follows the flow statistics of the reference document "Hardware acceleration of traffic classifiers" (chapter on flow caching), where most flows are short. Nearly every miss is the first header of a new flow, so no replacement policy or cache size would raise the ratio. It moves with the seed by about as much as its distance from the target, and the earlier generator gave between 19,482 and 23,604 flows for the same trace definition. ``fce_zipf_order`` touches only a few hundred flows in 20,000 headers, so its 98.2% mostly reflects cold misses.
-- ``fce_zipf_capacity``, ``fce_zipf_order`` and ``fce_frag_zipf`` have not been run on the traces of the new generator, because no ``tb_fce`` build finished in time. The generator alone gives the same trace under the ``make test`` flags and under the coverage flags (``traffic_trace_seed32`` and ``doc/verification.rst``), but this has not been confirmed in ``tb_fce``.
+- The capacity trace meets the hit ratio target by 0.02% (``fce_zipf_capacity``, 90.02%). At seed 32 its 200,000 headers touch 19,953 flows and the rule search ran 19,956 times, so nearly every miss is the first header of a new flow and no cache could do better on this trace. The trace follows the flow statistics of the reference document "Hardware acceleration of traffic classifiers" (chapter on flow caching), where most flows are short. Earlier draws of the same trace definition, from the shared random stream, touched between about 19,500 and 24,000 flows, so the figure passes or misses with the draw, not with the design. The seed is the one the test has always used.
 - Verilator built without coverage was seen to call a function that draws a random number as the last term of a ``&&`` even when the earlier terms were false, and with coverage it was not. This made the earlier capacity trace differ under the coverage build. The trace generator no longer draws inside a ``&&``, but the other draws of the testbench have not been checked for the same pattern, so other tests may get other stimulus under ``make coverage`` than under ``make test``.
 - Layout is closed for ``cal_result_arb`` only. The second attempt at ``cal_miss_tracker`` and the first at ``cal_regs`` were stopped for time (see Layout results), and the best figures of the miss tracker are still those of its first attempt. Its first attempt spent an hour in two pin access runs before routing, and the detailed router needed about 11 GB. The other units and the top assembly have no layout, and the top assembly still needs a floorplan with a pin placement for each unit. The gate-level netlist test and the reset check from X of the release rules have not been run.
 - Every unit input has a minimum delay of 50 ps after the ideal clock edge, but the launching flop in the neighbouring unit sees the same clock tree latency as the capturing flop (about 180 to 215 ps in ``cal_regs``). The flow therefore repairs hold on nearly every input path. It inserted 1,701 hold buffers in ``cal_miss_tracker`` (6,107 endpoints, reset pins included), 299 in ``cal_regs`` and 84 in ``cal_result_arb``. These buffers are not needed at the top level and add cells to route. The minimum input delay of a unit should include that latency.
