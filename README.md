@@ -103,7 +103,7 @@ Two settings in ``syn/config.mk`` shorten a layout run without changing what is 
 Measured results
 ----------------
 
-Every figure below names the target that measured it. The test, formal and mutant figures come from one run of ``.ci/run`` on a clean clone of this release (43 minutes on 8 cores, 154 checks passed, none failed), in which 91 tests passed and the one known failure failed as listed. The tests print their figures on ``MEASURE`` lines in ``build/test/<test>.log``.
+Every figure below names the target that measured it. The test, formal and mutant figures come from one run of ``.ci/run`` on a clean clone of the release tree (53 minutes on 8 cores, 162 checks passed, none failed), in which 99 tests passed and the one known failure failed as listed. After that run only documents, the layout scripts and ``make gls`` changed, and ``fce_zipf_capacity``, which passed in it, left the known failures. The tests print their figures on ``MEASURE`` lines in ``build/test/<test>.log``.
 
 | Figure | Target | Result | Measured by |
 |---|---|---|---|
