@@ -13,8 +13,15 @@ set input_ports [delete_from_list [all_inputs] [get_ports clk]]
 set output_ports [all_outputs]
 set port_delay_max [expr {0.3 * $clock_period}]
 
+# A unit run propagates its own clock tree to the capturing flops but not to the launching
+# flop in the neighbour, which hangs on the same tree. Its inputs therefore also get the
+# smallest insertion delay measured at the flops of a unit tree, 180 ps (cal_regs after clock
+# tree synthesis, make pnr PNR_DESIGNS=cal_regs). The top level has no such delay, because
+# the top assembly times the real paths between units.
+set unit_insertion_min [expr {$::env(DESIGN_NAME) eq "cal_fce" ? 0 : 180}]
+
 set_input_delay -max $port_delay_max -clock clk $input_ports
-set_input_delay -min 50 -clock clk $input_ports
+set_input_delay -min [expr {50 + $unit_insertion_min}] -clock clk $input_ports
 set_output_delay -max $port_delay_max -clock clk $output_ports
 set_output_delay -min 0 -clock clk $output_ports
 
