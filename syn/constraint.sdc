@@ -17,8 +17,9 @@ set port_delay_max [expr {0.3 * $clock_period}]
 # flop in the neighbour, which hangs on the same tree. Its inputs therefore also get the
 # smallest insertion delay measured at the flops of a unit tree, 180 ps (cal_regs after clock
 # tree synthesis, make pnr PNR_DESIGNS=cal_regs). The top level has no such delay, because
-# the top assembly times the real paths between units.
-set unit_insertion_min [expr {$::env(DESIGN_NAME) eq "cal_fce" ? 0 : 180}]
+# the top assembly times the real paths between units, nor does make synth, which times
+# data pins before placement.
+set unit_insertion_min [expr {[info exists ::env(DESIGN_NAME)] && $::env(DESIGN_NAME) ne "cal_fce" ? 180 : 0}]
 
 set_input_delay -max $port_delay_max -clock clk $input_ports
 set_input_delay -min [expr {50 + $unit_insertion_min}] -clock clk $input_ports
