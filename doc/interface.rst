@@ -255,13 +255,13 @@ Every condition met on the walk is collected, together with the MAC error flag, 
      - a third VLAN tag, a fifth IPv6 extension header, or a second Fragment header
    * - 6
      - ``FRAG_OVERLAP``
-     - the fragment overlaps a range already received by its series
+     - the fragment overlaps a range already received by its series, or breaks a rule of the series' ranges (see Fragment Table)
    * - 7
      - ``FRAG_RANGE_FULL``
      - the fragment would be its series' ninth disjoint range
    * - 8
      - ``FRAG_SET_FULL``
-     - the fragment needs a new series and its set holds four live series
+     - the fragment needs a new series and every way of its set holds a live series or is reserved
    * - 9
      - ``FRAG_PARK_FULL``
      - the fragment must wait and all 64 park slots are in use
@@ -331,7 +331,7 @@ The fragment table checks a fragment at D in this order: set full, overlap, rang
 * ``FRAG_PARK_FULL`` applies only to a fragment that passed the three checks before it.
 * ``FRAG_TIMEOUT`` goes only to a parked fragment, which passed every check when it was parked.
 
-A header with a parser code keeps it and never gets a fragment code. A first fragment with a parser code other than ``MAC_ERROR`` still goes through the checks. When it passes them its range is recorded and its code is written back to the series, and otherwise the series is unchanged. Its own result carries the parser code either way.
+A header with a parser code keeps it and never gets a fragment code. A first fragment with a parser code other than ``MAC_ERROR`` goes through the same checks as a first fragment without one. When it fails one, nothing is recorded and nothing is written back. When it passes them, its range is recorded exactly as for a first fragment without a parser code, and its code becomes the series result at D. Its own result carries its parser code either way. Its range is taken from its length fields as given under Fragments, modulo 65,536, whichever parser check failed. A first fragment with ``BAD_IP`` from its own IP length check therefore has the range that its length fields give, also when that range runs past the frame or the payload length wraps below zero.
 
 A non-first fragment without a parser code whose series holds a parser code from its first fragment goes through its own checks first. It gets code 6, 7, 8 or 9 when one applies, even though the series code is lower, and otherwise the series code. A parked fragment whose series times out gets ``FRAG_TIMEOUT`` whatever the series holds.
 
@@ -588,19 +588,31 @@ The fragment table gives non-first fragments, which carry no ports, the result o
 
 The table holds 256 series in 64 sets of 4 ways, indexed by the fragment set hash. A series matches a fragment when its series key and scope are equal. Each series records up to 8 disjoint byte ranges, the total datagram length once the last fragment is seen, and the result once its first fragment's result is known. Up to 64 fragments can be parked across all series. A marked fragment without a parser exception is handled at D as follows.
 
-* A fragment whose set holds no matching live series allocates one in an invalid way. When all four ways hold live series it gets ``FRAG_SET_FULL``.
-* The fragment's byte range is offset * 8 up to offset * 8 + payload length. A range that overlaps a recorded one, an exact duplicate included, gets ``FRAG_OVERLAP``. So does a range that ends beyond a known total length, or a last fragment (MF or M clear) whose end differs from a known total length. A range that would be the series' ninth disjoint range gets ``FRAG_RANGE_FULL``. A fragment that gets one of these codes changes nothing in the series. Otherwise its range is recorded, and adjacent ranges merge.
+* A fragment whose set holds no matching live series allocates one in a way that neither holds a live series nor is reserved. When every way of the set holds a live series or is reserved, it gets ``FRAG_SET_FULL``.
+* The fragment's byte range is offset * 8 up to offset * 8 + payload length. The range gets ``FRAG_OVERLAP`` when it overlaps a recorded range, when it is an empty range equal to a recorded empty range, when it ends beyond a known total length, or when it belongs to a last fragment (MF or M clear) and its end differs from a known total length or lies below the end of a recorded range. A range that would be the series' ninth disjoint range gets ``FRAG_RANGE_FULL``. Otherwise its range is recorded, and adjacent ranges merge.
+* A series has one first fragment. A first fragment of a series that has already accepted a first fragment gets ``FRAG_OVERLAP``, whether or not either of them is empty, and writes nothing back. Every fragment of a series that receives the series result therefore receives the same one.
+* A fragment that gets one of these codes changes nothing in the series.
 * The first fragment is classified through the cache like any packet, and its result (action and queue, or exception code) is written back to its series when known.
 * A non-first fragment whose series has a known result and no parked fragments leaves with that result. Otherwise it is parked, or gets ``FRAG_PARK_FULL`` when all 64 slots are in use. Parked fragments leave in acceptance order once the result is known. A series keeps its parked fragments in order after its result is known, so later fragments queue behind them.
 * A series is freed when its ranges cover the whole datagram, its result is known and its parked list is empty.
 
 We say that the table bypasses a header when it gives the header's result itself. It bypasses every non-first fragment without a parser exception, and a first fragment without a parser exception that gets a fragment table code. A bypassed header does not look up the cache. It installs and touches no way, takes no miss tracker entry and counts in none of ``HIT``, ``MISS``, ``MERGE`` and ``EVICT``. It leaves at D with a fragment table code or the series result, or it is parked. Every other header, first fragments included, looks up the cache as described under Flow Cache Replacement.
 
-A first fragment that the table accepts carries its series' index and generation through the cache. Its result is written back to the series when the result enters the result port register: for a hit after the action RAM read, and for a miss or merge when the miss tracker releases it. The written result is the one the first fragment leaves with (action and queue, exception code zero). The table takes one write-back per cycle and signals when it can take one. While it cannot, a first fragment's result waits in front of the port with the results behind it (see Result Order). The table holds the pipeline while its write-back queue fills and serves the queue ahead of new lookups, so the wait is bounded and no result or write-back is lost.
+A first fragment without a parser exception that the table accepts carries the index of its series' entry through the cache. Its result is written back to the series when the result enters the result port register: for a hit after the action RAM read, and for a miss or merge when the miss tracker releases it. The written result is the one the first fragment leaves with (action and queue, exception code zero). The table takes one write-back per cycle and signals when it can take one. While it cannot, a first fragment's result waits in front of the port with the results behind it (see Result Order). The table holds the pipeline while its write-back queue fills and serves the queue ahead of new lookups, so the wait is bounded and no result or write-back is lost.
 
-A first fragment whose series key could be read and whose result is a parser exception other than ``MAC_ERROR`` allocates or finds its series like any first fragment and writes that code back. The series' other fragments then receive the code with ``EXCEPTION_ACTION`` and queue 0. A first fragment with ``MAC_ERROR`` and any non-first fragment with a parser exception leave with their own exception and leave the series unchanged.
+A first fragment whose series key could be read and whose result is a parser exception other than ``MAC_ERROR`` finds or allocates its series like any first fragment (see Fragment codes). When the table accepts it, its code becomes the series result at D, and the series' other fragments receive that code with ``EXCEPTION_ACTION`` and queue 0. A first fragment with ``MAC_ERROR`` and any non-first fragment with a parser exception leave with their own exception and leave the series unchanged.
 
-Series age in ticks of ``FRAG_PRESCALE`` + 1 cycles. A series older than ``FRAG_TIMEOUT`` ticks is freed, either by a background sweep or when a lookup finds it expired. Each of its parked fragments then leaves with ``FRAG_TIMEOUT``, ``EXCEPTION_ACTION`` and queue 0, and counts once in the ``FRAG_TIMEOUT`` counter. A lookup that finds its series expired treats it as absent. Every allocation of an entry raises its 12-bit generation count, and a write-back whose generation no longer matches is dropped, which covers a first fragment still in the miss tracker when its series times out. The check fails only when the entry is allocated a multiple of 4,096 times while the write-back is in flight.
+Reservation
+~~~~~~~~~~~
+
+From the D cycle of a first fragment that carries its entry's index through the cache until the table has taken its write-back, that entry is reserved, and a reserved entry is never given to a new series. The table takes the write-back when the result enters the result port register, or, with a full write-back queue, a few cycles later. For a fragment decided at D, the entry is reserved up to and including the first cycle in which ``res_valid`` offers the first fragment's result, and no longer reserved from 64 cycles after that cycle. In between, whether it is still reserved is free. A reservation therefore lasts as long as the first fragment is inside the engine, and backpressure at the result port can stretch it without bound. While it lasts, its set has one way fewer for new series.
+
+When a series is freed while its entry is reserved, by the sweep or by a lookup that finds it expired, its parked fragments leave with ``FRAG_TIMEOUT`` and the series matches no lookup, as for any freed series, but the entry stays reserved. The write-back that arrives later is dropped and ends the reservation. A write-back can therefore reach no series other than its own.
+
+Timeouts
+~~~~~~~~
+
+Series age in ticks of ``FRAG_PRESCALE`` + 1 cycles. The age of a series is the number of ticks since the cycle in which it was allocated at D, and the series is expired from the first cycle in which its age exceeds ``FRAG_TIMEOUT``. That cycle lies between ``FRAG_TIMEOUT`` * (``FRAG_PRESCALE`` + 1) + 1 and (``FRAG_TIMEOUT`` + 1) * (``FRAG_PRESCALE`` + 1) cycles after the allocation. A lookup at D that finds its series expired treats it as absent and frees it. Otherwise a background sweep frees it, at the latest 1,538 cycles after the cycle in which it became expired, because the sweep visits every set that holds a live series at least once in every 1,536 cycles (64 sets of at most 24 cycles each). Each parked fragment of a freed series leaves with ``FRAG_TIMEOUT``, ``EXCEPTION_ACTION`` and queue 0.
 
 Registers
 ---------
@@ -771,7 +783,7 @@ Every event counter is 64 bits and wraps. Counter c (0 to 11) has its low word `
      - results transferred with a nonzero exception code
    * - 6
      - ``FRAG_TIMEOUT``
-     - fragments that left with ``FRAG_TIMEOUT``
+     - results transferred with ``FRAG_TIMEOUT``
    * - 7
      - ``HEADER``
      - headers accepted
@@ -837,7 +849,9 @@ Concurrent Requests
    * - ``CTRL.enable`` cleared while ``hdr_valid`` is high
      - a header accepted in the cycle the write completes is processed, and ``hdr_ready`` is low from the next cycle
    * - a first fragment's write-back and the timeout of its series
-     - order free. Each parked fragment leaves exactly once, with the series result or with ``FRAG_TIMEOUT``, and a write-back that arrives after the series was freed is dropped
+     - order free. Each parked fragment leaves exactly once, with the series result or with ``FRAG_TIMEOUT``. A write-back that arrives after the series was freed is dropped and ends the entry's reservation
+   * - a fragment that needs a new series and a reserved entry in its set
+     - the reserved entry is not given to it, and it gets ``FRAG_SET_FULL`` when no other way is free (see Reservation)
    * - a released miss result, a parked fragment and a pipeline result for the result port
      - the miss tracker's result goes first, then the parked fragment, then the pipeline result (see Result Order)
    * - a first fragment's write-back and a full write-back queue in the fragment table
