@@ -2,7 +2,11 @@
 module cal_frag_banks
   import cal_pkg::*;
   import cal_frag_pkg::*;
-(
+#(
+    parameter  int unsigned Sets       = FRAG_SETS,
+    localparam int unsigned SetWidth   = $clog2(Sets),
+    localparam int unsigned IndexWidth = SetWidth + FRAG_WAY_WIDTH
+) (
     input  logic                                   clk,
     // key read of the set at S7, or of the sweep set when S7 does not read
     input  logic                                   lookup_read,
@@ -25,18 +29,18 @@ module cal_frag_banks
   // KEY RAMS
   // One register file per way, so that a lookup reads the four keys of its set at once while
   // an allocation writes through the other port.
-  logic [FRAG_SET_WIDTH-1:0] key_read_set;
+  logic [SetWidth-1:0] key_read_set;
 
-  assign key_read_set = lookup_read ? lookup_set : sweep_set;
+  assign key_read_set = lookup_read ? lookup_set[SetWidth-1:0] : sweep_set[SetWidth-1:0];
 
   for (genvar way = 0; way < FRAG_WAYS; way++) begin : g_way
     cal_regfile #(
-        .DEPTH(FRAG_SETS),
+        .DEPTH(Sets),
         .WIDTH(FRAG_ENTRY_WIDTH)
     ) u_key_ram (
         .clk  (clk),
         .we   (decide_alloc_d && (decide_entry_d[FRAG_WAY_WIDTH-1:0] == FRAG_WAY_WIDTH'(way))),
-        .waddr(decide_entry_d[FRAG_INDEX_WIDTH-1:FRAG_WAY_WIDTH]),
+        .waddr(decide_entry_d[IndexWidth-1:FRAG_WAY_WIDTH]),
         .wdata(decide_entry_word_d),
         .re   (lookup_read || sweep_read),
         .raddr(key_read_set),
@@ -46,15 +50,15 @@ module cal_frag_banks
 
   // STATE RAM
   cal_regfile #(
-      .DEPTH(FRAG_ENTRIES),
+      .DEPTH(Sets * FRAG_WAYS),
       .WIDTH(FRAG_STATE_WIDTH)
   ) u_state_ram (
       .clk  (clk),
       .we   (decide_state_write_d),
-      .waddr(decide_entry_d),
+      .waddr(decide_entry_d[IndexWidth-1:0]),
       .wdata(decide_state_d),
       .re   (state_read),
-      .raddr(state_read_entry),
+      .raddr(state_read_entry[IndexWidth-1:0]),
       .rdata(banks_state)
   );
 

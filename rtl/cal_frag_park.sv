@@ -2,7 +2,11 @@
 module cal_frag_park
   import cal_pkg::*;
   import cal_frag_pkg::*;
-(
+#(
+    parameter  int unsigned Sets       = FRAG_SETS,
+    localparam int unsigned Entries    = Sets * FRAG_WAYS,
+    localparam int unsigned IndexWidth = $clog2(Entries)
+) (
     input logic clk,
     input logic rst_n,
     input logic [ACTION_WIDTH-1:0] cfg_exception_action,
@@ -23,7 +27,7 @@ module cal_frag_park
     input logic [FRAG_WAYS-1:0] sweep_timeout_ways,
     input logic flush,
     // release
-    input logic [FRAG_ENTRIES-1:0] table_result_known,
+    input logic [Entries-1:0] table_result_known,
     input logic release_port_free,  // the result RAM is free this cycle
     output logic park_release_wants,  // a slot waits for the result RAM
     output logic park_result_read,
@@ -136,7 +140,7 @@ module cal_frag_park
   always_comb begin
     for (int unsigned slot = 0; slot < FRAG_PARK_SLOTS; slot++) begin
       candidate[slot] = slot_q[slot].valid && slot_q[slot].head && !slot_q[slot].picked
-          && (slot_q[slot].dead || table_result_known[entry_q[slot]]);
+          && (slot_q[slot].dead || table_result_known[entry_q[slot][IndexWidth-1:0]]);
     end
   end
 

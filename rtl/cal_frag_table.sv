@@ -2,7 +2,11 @@
 module cal_frag_table
   import cal_pkg::*;
   import cal_frag_pkg::*;
-(
+#(
+    parameter  int unsigned Sets       = FRAG_SETS,         // a power of two, at most FRAG_SETS
+    localparam int unsigned Entries    = Sets * FRAG_WAYS,
+    localparam int unsigned IndexWidth = $clog2(Entries)
+) (
     input  logic                                  clk,
     input  logic                                  rst_n,
     // Only the fragment timeout, the prescaler and the exception action are used here.
@@ -18,6 +22,7 @@ module cal_frag_table
     // decision stage
     input  logic                                  cache_frag_pop_d,
     output logic                                  frag_cache_bypass_d,
+    // entry of an accepted first fragment, carried with it to the result port
     output logic                                  frag_cache_tag_valid_d,
     output cal_frag_tag_t                         frag_cache_tag_d,
     output logic                                  frag_cache_hold_req,
@@ -28,7 +33,7 @@ module cal_frag_table
     output logic                                  frag_arb_release_valid,
     output cal_result_t                           frag_arb_release_result,
     input  logic                                  arb_frag_release_ready,
-    // first fragment results
+    // tagged first fragment result in the cycle it enters the result port register
     input  logic                                  arb_frag_wb_valid,
     input  cal_frag_tag_t                         arb_frag_wb_tag,
     input  cal_frag_result_t                      arb_frag_wb_result,
@@ -38,6 +43,10 @@ module cal_frag_table
     output logic                                  frag_empty,
     output logic                                  frag_event_timeout
 );
+
+  if ((Sets < 2) || (Sets > FRAG_SETS) || ((Sets & (Sets - 1)) != 0)) begin : g_sets_check
+    $error("cal_frag_table needs a power of two from 2 to FRAG_SETS for Sets");
+  end
 
   // TICKS
   logic [               15:0] prescale_q;
@@ -109,9 +118,9 @@ module cal_frag_table
   cal_frag_stored_t                        result_rdata;
 
   // ENTRY FLOPS
-  logic             [    FRAG_ENTRIES-1:0] valid_q;
-  logic             [    FRAG_ENTRIES-1:0] known_q;
-  logic             [    FRAG_ENTRIES-1:0] complete_q;
+  logic             [         Entries-1:0] valid_q;
+  logic             [         Entries-1:0] known_q;
+  logic             [         Entries-1:0] complete_q;
   logic             [       FRAG_WAYS-1:0] view_set_valid;
   logic             [       FRAG_WAYS-1:0] head_set_valid_q;
   logic             [       FRAG_WAYS-1:0] head_set_known_q;
@@ -121,6 +130,11 @@ module cal_frag_table
   end
 
   // SUBUNITS
+  // Sets beyond the parameter are folded onto the low ones
+  logic [FRAG_SET_WIDTH-1:0] table_set_s7;
+
+  assign table_set_s7 = hash_frag_set_s7 & FRAG_SET_WIDTH'(Sets - 1);
+
   cal_frag_view u_view (
       .clk               (clk),
       .rst_n             (rst_n),
@@ -128,7 +142,7 @@ module cal_frag_table
       .parser_valid_s7   (parser_valid_s7),
       .parser_result_s7  (parser_result_s7),
       .parser_sideband_s7(parser_sideband_s7),
-      .hash_frag_set_s7  (hash_frag_set_s7),
+      .hash_frag_set_s7  (table_set_s7),
       .view_lookup_read  (view_lookup_read),
       .view_lookup_set   (view_lookup_set),
       .banks_entry       (banks_entry),
@@ -144,7 +158,7 @@ module cal_frag_table
 
   // SWEEP
   // The sweep reads the keys of one set every FRAG_SWEEP_INTERVAL cycles in a cycle without a
-  // lookup. A pass over the table takes at most FRAG_SETS * (FRAG_SWEEP_INTERVAL + 8) cycles.
+  // lookup. A pass over the table takes at most Sets * (FRAG_SWEEP_INTERVAL + 8) cycles.
   logic [  FRAG_SET_WIDTH-1:0] sweep_set_q;
   logic                        sweep_want;
   logic                        sweep_read;
@@ -192,7 +206,7 @@ module cal_frag_table
     end else begin
       sweep_check_q <= sweep_read;
       if (sweep_read || (sweep_due && (sweep_set_valid == '0))) begin
-        sweep_set_q <= sweep_set_q + 1'b1;
+        sweep_set_q <= (sweep_set_q + 1'b1) & FRAG_SET_WIDTH'(Sets - 1);
       end
       if (sweep_read || !sweep_want) begin
         sweep_wait_q <= '0;
@@ -222,7 +236,9 @@ module cal_frag_table
   assign sweep_timeout = sweep_expired != '0;
 
   // RAMS
-  cal_frag_banks u_banks (
+  cal_frag_banks #(
+      .Sets(Sets)
+  ) u_banks (
       .clk                 (clk),
       .lookup_read         (view_lookup_read),
       .lookup_set          (view_lookup_set),
@@ -408,20 +424,22 @@ module cal_frag_table
       : {wb_q[0].tag.gen, wb_q[0].result};
 
   cal_regfile #(
-      .DEPTH(FRAG_ENTRIES),
+      .DEPTH(Entries),
       .WIDTH(FRAG_STORED_WIDTH)
   ) u_result_ram (
       .clk  (clk),
       .we   (result_we),
-      .waddr(result_waddr),
+      .waddr(result_waddr[IndexWidth-1:0]),
       .wdata(result_wdata),
       .re   (result_re),
-      .raddr(result_raddr),
+      .raddr(result_raddr[IndexWidth-1:0]),
       .rdata(result_rdata)
   );
 
   // PARK POOL
-  cal_frag_park u_park (
+  cal_frag_park #(
+      .Sets(Sets)
+  ) u_park (
       .clk                    (clk),
       .rst_n                  (rst_n),
       .cfg_exception_action   (cfg.exception_action),
@@ -459,12 +477,12 @@ module cal_frag_table
   // A series is freed by a timeout, or once it is complete, its result is known and no
   // fragment waits for it. Those three facts may become true in one cycle from different
   // sources, so every completion check uses the values after this cycle.
-  logic                    wb_free;
-  logic                    last_free;
-  logic                    wb_complete;
-  logic                    last_complete;
-  logic                    last_known;
-  logic [FRAG_ENTRIES-1:0] clear_mask;
+  logic               wb_free;
+  logic               last_free;
+  logic               wb_complete;
+  logic               last_complete;
+  logic               last_known;
+  logic [Entries-1:0] clear_mask;
 
   assign wb_complete = complete_q[wb_index] || (decide_complete_d && (decide_entry_d == wb_index));
   assign wb_free = wb_write && wb_complete && !park_query_parked
@@ -506,7 +524,7 @@ module cal_frag_table
       known_q    <= '0;
       complete_q <= '0;
     end else begin
-      for (int unsigned entry = 0; entry < FRAG_ENTRIES; entry++) begin
+      for (int unsigned entry = 0; entry < Entries; entry++) begin
         if (clear_mask[entry]) begin
           valid_q[entry] <= 1'b0;
         end
