@@ -205,7 +205,6 @@ module cal_fce
   logic                          frag_arb_wb_ready;
   logic [2:0]                    frag_valid_stages;
   logic                          frag_empty;
-  logic                          frag_event_timeout;
 
   // EVENTS
   logic                          cache_event_hit;
@@ -537,8 +536,7 @@ module cal_fce
     .arb_frag_wb_result     (arb_frag_wb_result),
     .frag_arb_wb_ready      (frag_arb_wb_ready),
     .frag_valid_stages      (frag_valid_stages),
-    .frag_empty             (frag_empty),
-    .frag_event_timeout     (frag_event_timeout)
+    .frag_empty             (frag_empty)
   );
 
   // RESULT ARBITER
@@ -591,7 +589,7 @@ module cal_fce
     events.fill         = cache_event_fill;
     events.evict        = cache_event_evict;
     events.exception    = arb_event_exception;
-    events.frag_timeout = frag_event_timeout;
+    events.frag_timeout = arb_event_result && (res_result.exception == EXC_FRAG_TIMEOUT);
     events.search       = search_event_search;
     events.probe        = search_event_probe;
     events.stall        = hdr_valid & ~hdr_ready;

@@ -22,6 +22,7 @@ module cal_frag_decide
     output logic [FRAG_SET_WIDTH-1:0] decide_load_set,  // set of the header that loads next
     input logic [FRAG_WAYS-1:0] table_head_valid,
     input logic [FRAG_WAYS-1:0] table_head_known,
+    input logic [FRAG_WAYS-1:0] table_head_reserved,
     input logic [FRAG_WAYS-1:0] park_set_parked,
     input logic park_full,
     // state RAM
@@ -47,9 +48,10 @@ module cal_frag_decide
     output logic decide_park_new_d,
     output logic [HANDLE_WIDTH-1:0] decide_handle_d,
     output logic decide_read_d,  // result RAM read for a direct result
-    output logic decide_result_write_d,  // result RAM write of an allocation or a parser code
-    output cal_frag_stored_t decide_result_word_d,
+    output logic decide_result_write_d,  // result RAM write of a parser code
+    output cal_frag_result_t decide_result_word_d,
     output logic decide_known_d,  // a first fragment writes its parser exception
+    output logic decide_reserve_d,  // a tagged first fragment reserves its entry
     // S10 result of a bypassed header
     output logic decide_valid_s10,
     output logic decide_use_ram_s10,
@@ -198,7 +200,6 @@ module cal_frag_decide
   logic                                  any_free;
   logic            [ FRAG_WAY_WIDTH-1:0] free_way;
   logic            [ FRAG_WAY_WIDTH-1:0] way;
-  logic            [ FRAG_GEN_WIDTH-1:0] gen_new;
   logic                                  seen_overlap;
   logic                                  seen_full;
   logic                                  seen_complete;
@@ -212,12 +213,12 @@ module cal_frag_decide
   logic            [FRAG_BYTE_WIDTH-1:0] range_stop;
   logic                                  ranges_overlap;
   logic                                  ranges_full;
-  logic                                  seen_duplicate;
-  // An empty state holds no range to duplicate
+  logic                                  seen_invalid;
+  // An empty state holds no range that a series rule could refuse against
   // verilator lint_off UNUSEDSIGNAL
-  logic                                  new_duplicate;
+  logic                                  new_invalid;
   // verilator lint_on UNUSEDSIGNAL
-  logic                                  ranges_duplicate;
+  logic                                  ranges_invalid;
   logic                                  ranges_complete;
   logic                                  lookup;
   logic                                  first_clean;
@@ -244,11 +245,13 @@ module cal_frag_decide
 
   assign hit = head_view_q.match && way_live[head_view_q.way];
 
+  // A reserved way still owes its write-back to its own series, live or freed, so it takes no
+  // new series.
   always_comb begin
     any_free = 1'b0;
     free_way = '0;
     for (int index = FRAG_WAYS - 1; index >= 0; index--) begin
-      if (!way_live[index]) begin
+      if (!way_live[index] && !table_head_reserved[index]) begin
         any_free = 1'b1;
         free_way = FRAG_WAY_WIDTH'(index);
       end
@@ -256,7 +259,6 @@ module cal_frag_decide
   end
 
   assign way = hit ? head_view_q.way : free_way;
-  assign gen_new = hit ? head_view_q.gen[way] : head_view_q.gen[way] + 1'b1;
   assign set_full = !hit && !any_free;
 
   // RANGES
@@ -266,39 +268,41 @@ module cal_frag_decide
   assign range_stop = head_stop_q;
 
   cal_frag_ranges u_ranges_seen (
-      .state_in        (head_state),
-      .start           (range_start),
-      .stop            (range_stop),
-      .last            (!head_q.more_fragments),
-      .ranges_overlap  (seen_overlap),
-      .ranges_duplicate(seen_duplicate),
-      .ranges_full     (seen_full),
-      .state_out       (seen_state),
-      .ranges_complete (seen_complete)
+      .state_in       (head_state),
+      .start          (range_start),
+      .stop           (range_stop),
+      .first          (head_q.is_first),
+      .last           (!head_q.more_fragments),
+      .ranges_overlap (seen_overlap),
+      .ranges_invalid (seen_invalid),
+      .ranges_full    (seen_full),
+      .state_out      (seen_state),
+      .ranges_complete(seen_complete)
   );
 
   cal_frag_ranges u_ranges_new (
-      .state_in        ('0),
-      .start           (range_start),
-      .stop            (range_stop),
-      .last            (!head_q.more_fragments),
-      .ranges_overlap  (new_overlap),
-      .ranges_duplicate(new_duplicate),
-      .ranges_full     (new_full),
-      .state_out       (new_state),
-      .ranges_complete (new_complete)
+      .state_in       ('0),
+      .start          (range_start),
+      .stop           (range_stop),
+      .first          (head_q.is_first),
+      .last           (!head_q.more_fragments),
+      .ranges_overlap (new_overlap),
+      .ranges_invalid (new_invalid),
+      .ranges_full    (new_full),
+      .state_out      (new_state),
+      .ranges_complete(new_complete)
   );
 
   assign ranges_overlap = hit ? seen_overlap : new_overlap;
   assign ranges_full = hit ? seen_full : new_full;
-  assign ranges_duplicate = hit && seen_duplicate;
+  assign ranges_invalid = hit && seen_invalid;
   assign state_new = hit ? seen_state : new_state;
   assign ranges_complete = hit ? seen_complete : new_complete;
 
   // OUTCOME
   // A fragment that draws a table exception changes no series. A fragment refused for a full
   // park pool changes nothing either, because its bytes are lost.
-  assign first_refused = set_full || ranges_overlap || ranges_full || ranges_duplicate;
+  assign first_refused = set_full || ranges_overlap || ranges_full || ranges_invalid;
   assign accept = !first_refused;
   assign direct = accept && !head_q.is_first && hit && table_head_known[way]
       && !park_set_parked[way];
@@ -308,7 +312,7 @@ module cal_frag_decide
   always_comb begin
     if (set_full) begin
       table_exception = EXC_FRAG_SET_FULL;
-    end else if (ranges_overlap || ranges_duplicate) begin
+    end else if (ranges_overlap || ranges_invalid) begin
       table_exception = EXC_FRAG_OVERLAP;
     end else if (ranges_full) begin
       table_exception = EXC_FRAG_RANGE_FULL;
@@ -324,7 +328,6 @@ module cal_frag_decide
   assign frag_cache_bypass_d = lookup && (!head_q.is_first || (first_clean && first_refused));
   assign frag_cache_tag_valid_d = lookup && first_clean && !first_refused;
   assign frag_cache_tag_d.index = {head_q.set, way};
-  assign frag_cache_tag_d.gen = gen_new;
 
   // STATE CHANGES
   logic decide_commit_d;
@@ -337,12 +340,10 @@ module cal_frag_decide
   assign decide_update_d.valid = decide_commit_d && !hit;
   assign decide_update_d.set = head_q.set;
   assign decide_update_d.way = way;
-  assign decide_update_d.gen = gen_new;
   assign decide_update_d.created = tick;
 
   assign decide_entry_word_d.name = head_q.name;
   assign decide_entry_word_d.created = tick;
-  assign decide_entry_word_d.gen = gen_new;
 
   assign decide_state_write_d = decide_commit_d;
   assign decide_state_d = state_new;
@@ -360,11 +361,11 @@ module cal_frag_decide
   assign decide_free_d = (pop && lookup && direct && ranges_complete)
       || (decide_known_d && ranges_complete && !(hit && park_set_parked[way]));
 
-  assign decide_result_write_d = decide_update_d.valid || decide_known_d;
-  assign decide_result_word_d.gen = gen_new;
-  assign decide_result_word_d.result.action = '0;
-  assign decide_result_word_d.result.queue = '0;
-  assign decide_result_word_d.result.exception = first_coded ? head_q.exception : EXC_NONE;
+  assign decide_result_write_d = decide_known_d;
+  assign decide_result_word_d.action = '0;
+  assign decide_result_word_d.queue = '0;
+  assign decide_result_word_d.exception = head_q.exception;
+  assign decide_reserve_d = pop && frag_cache_tag_valid_d;
 
   // S10 RESULT
   always_ff @(posedge clk or negedge rst_n) begin

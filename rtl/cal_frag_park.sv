@@ -42,7 +42,6 @@ module cal_frag_park
     // entry whose live slots are asked for, outside D
     input logic [FRAG_INDEX_WIDTH-1:0] query_entry,
     output logic park_query_parked,
-    output logic park_event_timeout,
     output logic park_empty
 );
 
@@ -343,7 +342,6 @@ module cal_frag_park
 
   assign frag_arb_release_valid = out_count_q != '0;
   assign frag_arb_release_result = out_q[0].result;
-  assign park_event_timeout = out_fire && out_q[0].timeout;
 
   // The series may be freed when its last live slot leaves, unless D parks behind it now
   assign park_last_left = out_fire && !slot_q[fire_slot].dead && !slot_q[fire_slot].has_next

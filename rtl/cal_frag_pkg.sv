@@ -29,7 +29,6 @@ package cal_frag_pkg;
   typedef struct packed {
     cal_frag_name_t             name;
     logic [FRAG_TICK_WIDTH-1:0] created;
-    logic [FRAG_GEN_WIDTH-1:0]  gen;
   } cal_frag_entry_t;
 
   localparam int unsigned FRAG_ENTRY_WIDTH = $bits(cal_frag_entry_t);
@@ -49,13 +48,7 @@ package cal_frag_pkg;
 
   localparam int unsigned FRAG_STATE_WIDTH = $bits(cal_frag_state_t);
 
-  // Result RAM word. The generation is written at allocation and checked by write-backs.
-  typedef struct packed {
-    logic [FRAG_GEN_WIDTH-1:0] gen;
-    cal_frag_result_t          result;
-  } cal_frag_stored_t;
-
-  localparam int unsigned FRAG_STORED_WIDTH = $bits(cal_frag_stored_t);
+  localparam int unsigned FRAG_RESULT_WIDTH = $bits(cal_frag_result_t);
 
   typedef struct packed {
     cal_frag_tag_t    tag;
@@ -79,7 +72,6 @@ package cal_frag_pkg;
   typedef struct packed {
     logic                                      match;    // a live way holds the series
     logic [FRAG_WAY_WIDTH-1:0]                 way;
-    logic [FRAG_WAYS-1:0][FRAG_GEN_WIDTH-1:0]  gen;
     logic [FRAG_WAYS-1:0][FRAG_TICK_WIDTH-1:0] created;
   } cal_frag_view_t;
 
@@ -91,7 +83,6 @@ package cal_frag_pkg;
     logic                       valid;
     logic [FRAG_SET_WIDTH-1:0]  set;
     logic [FRAG_WAY_WIDTH-1:0]  way;
-    logic [FRAG_GEN_WIDTH-1:0]  gen;
     logic [FRAG_TICK_WIDTH-1:0] created;
   } cal_frag_update_t;
 
@@ -120,7 +111,6 @@ package cal_frag_pkg;
     patched = view;
     if (update.valid && (update.set == set)) begin
       patched.created[update.way] = update.created;
-      patched.gen[update.way]     = update.gen;
       if (same_name) begin
         patched.match = 1'b1;
         patched.way   = update.way;

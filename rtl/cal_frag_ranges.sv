@@ -6,16 +6,19 @@ module cal_frag_ranges
     input  cal_frag_state_t                       state_in,
     input  logic            [FRAG_BYTE_WIDTH-1:0] start,
     input  logic            [FRAG_BYTE_WIDTH-1:0] stop,
-    input  logic                                  last,              // more fragments flag clear
+    input  logic                                  first,           // offset zero
+    input  logic                                  last,            // more fragments flag clear
     output logic                                  ranges_overlap,
-    output logic                                  ranges_duplicate,  // an empty held range again
+    output logic                                  ranges_invalid,  // refused by a series rule
     output logic                                  ranges_full,
     output cal_frag_state_t                       state_out,
-    output logic                                  ranges_complete    // the datagram is covered
+    output logic                                  ranges_complete  // the datagram is covered
 );
 
   logic                                   left_hit;
   logic                                   right_hit;
+  logic                                   first_held;
+  logic                                   ends_below;
   logic            [FRAG_COUNT_WIDTH-1:0] left_slot;
   logic            [FRAG_COUNT_WIDTH-1:0] right_slot;
   logic            [FRAG_COUNT_WIDTH-1:0] last_slot;
@@ -28,10 +31,18 @@ module cal_frag_ranges
     right_hit      = 1'b0;
     left_slot      = '0;
     right_slot     = '0;
+    first_held     = 1'b0;
+    ends_below     = 1'b0;
     for (int unsigned slot = 0; slot < FRAG_RANGES; slot++) begin
       if (FRAG_COUNT_WIDTH'(slot) < state_in.count) begin
         if ((state_in.ranges[slot].start < stop) && (start < state_in.ranges[slot].stop)) begin
           ranges_overlap = 1'b1;
+        end
+        if (state_in.ranges[slot].start == '0) begin
+          first_held = 1'b1;
+        end
+        if (stop < state_in.ranges[slot].stop) begin
+          ends_below = 1'b1;
         end
         if (state_in.ranges[slot].stop == start) begin
           left_hit  = 1'b1;
@@ -53,11 +64,14 @@ module cal_frag_ranges
     end
   end
 
-  // An empty range shares no byte with anything, so its exact duplicate is found by the two end
-  // matches instead. Held ranges never touch, so both matches name the same empty range. The
-  // flag is a separate output, so that it joins the refusal beside the range-full check and not
-  // behind the overlap compare.
-  assign ranges_duplicate = (start == stop) && left_hit && right_hit;
+  // Series rules that the byte compare cannot see. An empty range shares no byte with anything,
+  // so its exact duplicate is found by the two end matches instead, and held ranges never
+  // touch, so both matches name the same empty range. Only a first fragment records a range
+  // that starts at zero, and merges keep that start, so a held start of zero means the series
+  // has its first fragment. The flag is a separate output, so that it joins the refusal beside
+  // the range-full check and not behind the overlap compare.
+  assign ranges_invalid = ((start == stop) && left_hit && right_hit) || (first && first_held)
+      || (last && ends_below);
 
   assign ranges_full = !ranges_overlap && (state_in.count == FRAG_COUNT_WIDTH'(FRAG_RANGES))
       && !left_hit && !right_hit;

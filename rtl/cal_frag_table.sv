@@ -40,8 +40,7 @@ module cal_frag_table
     output logic                                  frag_arb_wb_ready,
     // status
     output logic             [               2:0] frag_valid_stages,
-    output logic                                  frag_empty,
-    output logic                                  frag_event_timeout
+    output logic                                  frag_empty
 );
 
   if ((Sets < 2) || (Sets > FRAG_SETS) || ((Sets & (Sets - 1)) != 0)) begin : g_sets_check
@@ -99,8 +98,9 @@ module cal_frag_table
   logic             [    HANDLE_WIDTH-1:0] decide_handle_d;
   logic                                    decide_read_d;
   logic                                    decide_result_write_d;
-  cal_frag_stored_t                        decide_result_word_d;
+  cal_frag_result_t                        decide_result_word_d;
   logic                                    decide_known_d;
+  logic                                    decide_reserve_d;
   logic                                    decide_valid_s10;
   logic                                    decide_use_ram_s10;
   cal_result_t                             decide_result_s10;
@@ -113,17 +113,18 @@ module cal_frag_table
   logic                                    park_last_left;
   logic             [FRAG_INDEX_WIDTH-1:0] park_last_entry;
   logic                                    park_query_parked;
-  logic                                    park_event_timeout;
   logic                                    park_empty;
-  cal_frag_stored_t                        result_rdata;
+  cal_frag_result_t                        result_rdata;
 
   // ENTRY FLOPS
   logic             [         Entries-1:0] valid_q;
   logic             [         Entries-1:0] known_q;
   logic             [         Entries-1:0] complete_q;
+  logic             [         Entries-1:0] reserved_q;  // a write-back is owed to the entry
   logic             [       FRAG_WAYS-1:0] view_set_valid;
   logic             [       FRAG_WAYS-1:0] head_set_valid_q;
   logic             [       FRAG_WAYS-1:0] head_set_known_q;
+  logic             [       FRAG_WAYS-1:0] head_set_reserved_q;
 
   for (genvar way = 0; way < FRAG_WAYS; way++) begin : g_set_flops
     assign view_set_valid[way] = valid_q[{view_set_s8, FRAG_WAY_WIDTH'(way)}];
@@ -273,6 +274,7 @@ module cal_frag_table
       .decide_load_set       (decide_load_set),
       .table_head_valid      (head_set_valid_q),
       .table_head_known      (head_set_known_q),
+      .table_head_reserved   (head_set_reserved_q),
       .park_set_parked       (park_set_parked),
       .park_full             (park_full),
       .state_read            (state_read),
@@ -298,6 +300,7 @@ module cal_frag_table
       .decide_result_write_d (decide_result_write_d),
       .decide_result_word_d  (decide_result_word_d),
       .decide_known_d        (decide_known_d),
+      .decide_reserve_d      (decide_reserve_d),
       .decide_valid_s10      (decide_valid_s10),
       .decide_use_ram_s10    (decide_use_ram_s10),
       .decide_result_s10     (decide_result_s10),
@@ -305,51 +308,36 @@ module cal_frag_table
   );
 
   // WRITE-BACK QUEUE
-  // A write-back first reads the result RAM word of its entry and goes on only when the
-  // generation there is its own, then writes the result in a later slot.
+  // An entry stays reserved from the D cycle of its tag until its write-back leaves this queue,
+  // and no series is allocated in a reserved entry, so the entry of a write-back holds its own
+  // series while it is valid. The write-back needs no check read and is dropped when the entry
+  // was freed meanwhile.
   cal_frag_writeback_t [FRAG_WB_DEPTH-1:0] wb_q;
   logic [FRAG_WB_COUNT_WIDTH-1:0] wb_count_q;
   logic [FRAG_WB_COUNT_WIDTH-1:0] wb_count_next;
   logic [FRAG_AGE_WIDTH-1:0] wb_wait_q;
   logic [FRAG_AGE_WIDTH-1:0] release_wait_q;
-  logic wb_check_q;  // the read of the head entry returns now
-  logic wb_checked_q;  // the head entry holds the generation of the tag
   logic wb_wants;
-  logic wb_read_wants;
   logic wb_grant;
-  logic wb_read;
-  logic wb_write_grant;
   logic wb_write;
   logic wb_pop;
-  logic wb_alloc_clash;
-  logic wb_gen_match;
   logic [FRAG_INDEX_WIDTH-1:0] wb_index;
-  logic decide_write_clash;
   logic release_write_clash;
-  logic turn_q;  // 1: the release goes first when both want the read port
   logic release_port_free;
   logic wb_ready_q;
 
   // D has the first claim on both ports. A read of an entry that is written in the same cycle
-  // would return undefined data, so the write-back check and the release wait for a later slot
-  // when D writes their entry, and a write-back waits when its entry is read.
+  // would return undefined data, so a release waits when D writes its entry, and a write-back
+  // waits when its entry is read.
   assign wb_index = wb_q[0].tag.index;
-  assign wb_wants = (wb_count_q != '0) && !wb_check_q;
-  assign wb_read_wants = wb_wants && !wb_checked_q;
-  assign decide_write_clash = decide_result_write_d && (decide_entry_d == wb_index);
+  assign wb_wants = wb_count_q != '0;
   assign release_write_clash = decide_result_write_d && (decide_entry_d == park_result_index);
-  assign wb_read = wb_read_wants && !decide_read_d && !decide_write_clash
-      && !(park_release_wants && turn_q);
-  assign wb_write_grant = wb_wants && wb_checked_q && !decide_result_write_d
+  assign wb_grant = wb_wants && !decide_result_write_d
       && !(decide_read_d && (decide_entry_d == wb_index))
       && !(park_result_read && (park_result_index == wb_index));
-  assign wb_grant = wb_read || wb_write_grant;
-  assign release_port_free = !decide_read_d && !wb_read && !release_write_clash;
-  assign wb_alloc_clash = decide_update_d.valid && (decide_entry_d == wb_index);
-  assign wb_gen_match = (result_rdata.gen == wb_q[0].tag.gen) && valid_q[wb_index]
-      && !wb_alloc_clash;
-  assign wb_write = wb_write_grant && valid_q[wb_index];
-  assign wb_pop = (wb_check_q && !wb_gen_match) || wb_write_grant;
+  assign release_port_free = !decide_read_d && !release_write_clash;
+  assign wb_write = wb_grant && valid_q[wb_index];
+  assign wb_pop = wb_grant;
 
   assign wb_count_next = wb_count_q + FRAG_WB_COUNT_WIDTH'(arb_frag_wb_valid)
       - FRAG_WB_COUNT_WIDTH'(wb_pop);
@@ -358,20 +346,11 @@ module cal_frag_table
     if (!rst_n) begin
       wb_count_q     <= '0;
       wb_ready_q     <= 1'b0;
-      wb_check_q     <= 1'b0;
-      wb_checked_q   <= 1'b0;
       wb_wait_q      <= '0;
       release_wait_q <= '0;
-      turn_q         <= 1'b0;
     end else begin
       wb_count_q <= wb_count_next;
       wb_ready_q <= wb_count_next <= FRAG_WB_COUNT_WIDTH'(FRAG_WB_READY_COUNT);
-      wb_check_q <= wb_read && !hash_cache_flush;
-      if (wb_pop || hash_cache_flush || wb_alloc_clash) begin
-        wb_checked_q <= 1'b0;
-      end else if (wb_check_q) begin
-        wb_checked_q <= 1'b1;
-      end
       if (wb_grant || !wb_wants) begin
         wb_wait_q <= '0;
       end else if (wb_wait_q != '1) begin
@@ -381,9 +360,6 @@ module cal_frag_table
         release_wait_q <= '0;
       end else if (release_wait_q != '1) begin
         release_wait_q <= release_wait_q + 1'b1;
-      end
-      if (park_release_wants && wb_read_wants && !decide_read_d) begin
-        turn_q <= !turn_q;
       end
     end
   end
@@ -408,24 +384,23 @@ module cal_frag_table
   assign frag_arb_wb_ready = wb_ready_q;
 
   // RESULT RAM
-  // A register file, so that write-backs and the allocations at D write while the releases,
-  // the write-back checks and the direct results at D read.
+  // A register file, so that write-backs and the parser codes of first fragments at D write
+  // while the releases and the direct results at D read.
   logic                                    result_re;
   logic             [FRAG_INDEX_WIDTH-1:0] result_raddr;
   logic                                    result_we;
   logic             [FRAG_INDEX_WIDTH-1:0] result_waddr;
-  cal_frag_stored_t                        result_wdata;
+  cal_frag_result_t                        result_wdata;
 
-  assign result_re = decide_read_d || wb_read || park_result_read;
-  assign result_raddr = decide_read_d ? decide_entry_d : (wb_read ? wb_index : park_result_index);
+  assign result_re = decide_read_d || park_result_read;
+  assign result_raddr = decide_read_d ? decide_entry_d : park_result_index;
   assign result_we = decide_result_write_d || wb_write;
   assign result_waddr = decide_result_write_d ? decide_entry_d : wb_index;
-  assign result_wdata = decide_result_write_d ? decide_result_word_d
-      : {wb_q[0].tag.gen, wb_q[0].result};
+  assign result_wdata = decide_result_write_d ? decide_result_word_d : wb_q[0].result;
 
   cal_regfile #(
       .DEPTH(Entries),
-      .WIDTH(FRAG_STORED_WIDTH)
+      .WIDTH(FRAG_RESULT_WIDTH)
   ) u_result_ram (
       .clk  (clk),
       .we   (result_we),
@@ -461,7 +436,7 @@ module cal_frag_table
       .park_release_wants     (park_release_wants),
       .park_result_read       (park_result_read),
       .park_result_index      (park_result_index),
-      .result_rdata           (result_rdata.result),
+      .result_rdata           (result_rdata),
       .frag_arb_release_valid (frag_arb_release_valid),
       .frag_arb_release_result(frag_arb_release_result),
       .arb_frag_release_ready (arb_frag_release_ready),
@@ -469,7 +444,6 @@ module cal_frag_table
       .park_last_entry        (park_last_entry),
       .query_entry            (wb_index),
       .park_query_parked      (park_query_parked),
-      .park_event_timeout     (park_event_timeout),
       .park_empty             (park_empty)
   );
 
@@ -518,6 +492,22 @@ module cal_frag_table
     end
   end
 
+  // The reservation outlives a free of the entry. Only the write-back ends it.
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      reserved_q <= '0;
+    end else if (hash_cache_flush) begin
+      reserved_q <= '0;
+    end else begin
+      if (wb_pop) begin
+        reserved_q[wb_index] <= 1'b0;
+      end
+      if (decide_reserve_d) begin
+        reserved_q[decide_entry_d] <= 1'b1;
+      end
+    end
+  end
+
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       valid_q    <= '0;
@@ -549,15 +539,17 @@ module cal_frag_table
   end
 
   // HEAD SET FLOPS
-  // D reads the valid and known bits of its set from flops of its own, so that the set select
-  // stays off its path to the flow cache. They are loaded with the bits of the set that enters D
-  // next, or of the set that stays, as they will be after this cycle, and so follow every
-  // update of the entry flops above.
+  // D reads the valid, known and reserved bits of its set from flops of its own, so that the
+  // set select stays off its path to the flow cache. They are loaded with the bits of the set
+  // that enters D next, or of the set that stays, as they will be after this cycle, and so
+  // follow every update of the entry flops above.
   logic [                 1:0][FRAG_SET_WIDTH-1:0] next_set;
   logic [                 1:0][     FRAG_WAYS-1:0] next_valid_before;
   logic [                 1:0][     FRAG_WAYS-1:0] next_known_before;
+  logic [                 1:0][     FRAG_WAYS-1:0] next_reserved_before;
   logic [                 1:0][     FRAG_WAYS-1:0] next_valid;
   logic [                 1:0][     FRAG_WAYS-1:0] next_known;
+  logic [                 1:0][     FRAG_WAYS-1:0] next_reserved;
   logic [FRAG_INDEX_WIDTH-1:0]                     next_entry;
   logic                                            next_alloc;
   logic                                            next_cleared;
@@ -566,10 +558,12 @@ module cal_frag_table
   assign next_set[1] = decide_load_set;
   assign next_valid_before[0] = head_set_valid_q;
   assign next_known_before[0] = head_set_known_q;
+  assign next_reserved_before[0] = head_set_reserved_q;
 
   for (genvar way = 0; way < FRAG_WAYS; way++) begin : g_load_flops
     assign next_valid_before[1][way] = valid_q[{decide_load_set, FRAG_WAY_WIDTH'(way)}];
     assign next_known_before[1][way] = known_q[{decide_load_set, FRAG_WAY_WIDTH'(way)}];
+    assign next_reserved_before[1][way] = reserved_q[{decide_load_set, FRAG_WAY_WIDTH'(way)}];
   end
 
   always_comb begin
@@ -592,17 +586,22 @@ module cal_frag_table
               || (wb_write && (wb_index == next_entry))
               || (decide_known_d && (decide_entry_d == next_entry));
         end
+        next_reserved[choice][way] = !hash_cache_flush
+            && ((decide_reserve_d && (decide_entry_d == next_entry))
+                || (next_reserved_before[choice][way] && !(wb_pop && (wb_index == next_entry))));
       end
     end
   end
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      head_set_valid_q <= '0;
-      head_set_known_q <= '0;
+      head_set_valid_q    <= '0;
+      head_set_known_q    <= '0;
+      head_set_reserved_q <= '0;
     end else begin
-      head_set_valid_q <= decide_head_load ? next_valid[1] : next_valid[0];
-      head_set_known_q <= decide_head_load ? next_known[1] : next_known[0];
+      head_set_valid_q    <= decide_head_load ? next_valid[1] : next_valid[0];
+      head_set_known_q    <= decide_head_load ? next_known[1] : next_known[0];
+      head_set_reserved_q <= decide_head_load ? next_reserved[1] : next_reserved[0];
     end
   end
 
@@ -610,9 +609,9 @@ module cal_frag_table
   always_comb begin
     frag_arb_result_s10 = decide_result_s10;
     if (decide_use_ram_s10) begin
-      frag_arb_result_s10.action    = result_rdata.result.action;
-      frag_arb_result_s10.queue     = result_rdata.result.queue;
-      frag_arb_result_s10.exception = result_rdata.result.exception;
+      frag_arb_result_s10.action    = result_rdata.action;
+      frag_arb_result_s10.queue     = result_rdata.queue;
+      frag_arb_result_s10.exception = result_rdata.exception;
     end
     if (frag_arb_result_s10.exception != EXC_NONE) begin
       frag_arb_result_s10.action = cfg.exception_action;
@@ -637,6 +636,5 @@ module cal_frag_table
   // STATUS
   assign frag_valid_stages = {decide_valid_stages, view_valid_s8};
   assign frag_empty = park_empty && (wb_count_q == '0);
-  assign frag_event_timeout = park_event_timeout;
 
 endmodule

@@ -115,7 +115,6 @@ module cal_frag_view
       way_written[way] = read_alloc_q && (read_update_q.set == view_header_s8.set)
           && (read_update_q.way == FRAG_WAY_WIDTH'(way));
       read_view.created[way] = banks_entry[way].created;
-      read_view.gen[way] = banks_entry[way].gen;
       if (way_named[way] && table_set_valid[way] && !way_written[way]) begin
         read_view.match = 1'b1;
         read_view.way   = FRAG_WAY_WIDTH'(way);

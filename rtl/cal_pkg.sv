@@ -63,7 +63,6 @@ package cal_pkg;
   localparam int unsigned FRAG_KEY_WIDTH = 2 * IP_ADDR_WIDTH + FRAG_ID_WIDTH + 8 + 8;
   localparam int unsigned FRAG_WAY_WIDTH = 2;
   localparam int unsigned FRAG_INDEX_WIDTH = FRAG_SET_WIDTH + FRAG_WAY_WIDTH;
-  localparam int unsigned FRAG_GEN_WIDTH = 12;  // allocations of one entry before a stale tag aliases
 
   // HASHES
   localparam int unsigned HASH_WIDTH = 32;
@@ -213,10 +212,10 @@ package cal_pkg;
     logic                    epoch;     // rule set epoch sampled at S0
   } cal_sideband_t;
 
-  // Names the series entry that a first fragment's result is written back to
+  // Names the series entry that a first fragment's result is written back to. The entry stays
+  // reserved until the write-back is taken, so the index alone names the series.
   typedef struct packed {
     logic [FRAG_INDEX_WIDTH-1:0] index;
-    logic [FRAG_GEN_WIDTH-1:0]   gen;
   } cal_frag_tag_t;
 
   // A field named queue only makes Verilator rename the symbol in its generated C++.

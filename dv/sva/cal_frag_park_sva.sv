@@ -13,7 +13,7 @@ module cal_frag_park_sva
     input logic                                       out_fire,
     input logic                                       frag_arb_release_valid,
     input cal_result_t                                frag_arb_release_result,
-    input logic                                       park_event_timeout
+    input logic                                       release_timeout
 );
 
   default clocking @(posedge clk);
@@ -43,10 +43,10 @@ module cal_frag_park_sva
   assert property (out_fire |-> (used_q != '0))
   else $error("%m: release of a fragment that holds no slot");
 
-  park_timeout_event_code :
-  assert property (park_event_timeout |->
-      (frag_arb_release_valid && (frag_arb_release_result.exception == EXC_FRAG_TIMEOUT)))
-  else $error("%m: timeout event without a timeout result");
+  park_timeout_code :
+  assert property (frag_arb_release_valid |->
+      (release_timeout == (frag_arb_release_result.exception == EXC_FRAG_TIMEOUT)))
+  else $error("%m: release timeout flag differs from its result code");
 
   park_pick_cover :
   cover property (pick && decide_park_d && out_fire);
@@ -64,5 +64,5 @@ bind cal_frag_park cal_frag_park_sva u_cal_frag_park_sva (
     .out_fire               (out_fire),
     .frag_arb_release_valid (frag_arb_release_valid),
     .frag_arb_release_result(frag_arb_release_result),
-    .park_event_timeout     (park_event_timeout)
+    .release_timeout        (out_q[0].timeout)
 );

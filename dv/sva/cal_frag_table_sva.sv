@@ -7,10 +7,7 @@ module cal_frag_table_sva
     input logic rst_n,
     input logic pipe_hold,
     input logic [FRAG_WB_COUNT_WIDTH-1:0] wb_count,
-    input logic wb_check,
-    input logic wb_checked,
     input logic wb_write,
-    input logic wb_read,
     input logic wb_grant,
     input logic [FRAG_INDEX_WIDTH-1:0] wb_index,
     input logic [FRAG_INDEX_WIDTH-1:0] park_result_index,
@@ -22,7 +19,6 @@ module cal_frag_table_sva
     input cal_frag_tag_t frag_cache_tag_d,
     input logic [FRAG_INDEX_WIDTH-1:0] decide_entry_d,
     input logic wb_pop,
-    input logic wb_gen_match,
     input logic frag_arb_wb_ready,
     input logic frag_arb_release_valid,
     input cal_result_t frag_arb_release_result,
@@ -46,9 +42,11 @@ module cal_frag_table_sva
     input logic head_valid,
     input logic [FRAG_ENTRIES-1:0] valid_q,
     input logic [FRAG_ENTRIES-1:0] known_q,
+    input logic [FRAG_ENTRIES-1:0] reserved_q,
     input logic [FRAG_SET_WIDTH-1:0] decide_set_d,
     input logic [FRAG_WAYS-1:0] head_set_valid_q,
     input logic [FRAG_WAYS-1:0] head_set_known_q,
+    input logic [FRAG_WAYS-1:0] head_set_reserved_q,
     input logic [FRAG_TICK_WIDTH-1:0] tick,
     input cal_frag_ticks_t head_created,
     input cal_frag_ticks_t head_age
@@ -78,18 +76,21 @@ module cal_frag_table_sva
   // HEAD SET FLOPS
   logic [FRAG_WAYS-1:0] head_set_valid;
   logic [FRAG_WAYS-1:0] head_set_known;
+  logic [FRAG_WAYS-1:0] head_set_reserved;
   logic [FRAG_WAYS-1:0] head_age_right;
 
   always_comb begin
     for (int unsigned way = 0; way < FRAG_WAYS; way++) begin
       head_set_valid[way] = valid_q[{decide_set_d, FRAG_WAY_WIDTH'(way)}];
       head_set_known[way] = known_q[{decide_set_d, FRAG_WAY_WIDTH'(way)}];
+      head_set_reserved[way] = reserved_q[{decide_set_d, FRAG_WAY_WIDTH'(way)}];
       head_age_right[way] = head_age[way] == FRAG_TICK_WIDTH'(tick - head_created[way]);
     end
   end
 
   frag_head_valid_flops :
-  assert property ((head_set_valid_q == head_set_valid) && (head_set_known_q == head_set_known))
+  assert property ((head_set_valid_q == head_set_valid) && (head_set_known_q == head_set_known)
+      && (head_set_reserved_q == head_set_reserved))
   else $error("%m: head set flops differ from the entry flops of the head set");
 
   frag_head_age :
@@ -105,91 +106,105 @@ module cal_frag_table_sva
   assert property (arb_frag_wb_valid |-> frag_arb_wb_ready)
   else $error("%m: write-back sent while not ready");
 
-  frag_wb_write_checked :
-  assert property (wb_write |-> wb_checked)
-  else $error("%m: write-back written before its generation check");
-
-  frag_wb_check_follows_read :
-  assert property (wb_check |-> $past(wb_grant && !wb_checked))
-  else $error("%m: write-back check without its read");
-
   frag_wb_forced_cover :
   cover property (wb_wait >= FRAG_AGE_WIDTH'(FRAG_FORCE_AGE) ##[1:8] wb_grant);
 
   frag_wb_drop_cover :
-  cover property (wb_check && !wb_checked ##1 !wb_checked && (wb_count == '0));
+  cover property (wb_pop && !wb_write);
 
   // WRITE-BACK OWNER
   // The checker counts every allocation of an entry at full width and keeps, for every tag, the
   // count of the allocation that issued it. A write-back may write only into that allocation,
-  // and one that is still current may be dropped only when its entry was freed or is taken in
-  // the check cycle. Each fault is flagged at the edge and asserted one cycle later, so the
-  // queue mirror is never read while it is being updated.
+  // and one whose allocation is still current and live must not be dropped. An entry owes at
+  // most one write-back, its reserved bit is set exactly while it owes one, and no series is
+  // allocated in it meanwhile. Each fault is flagged at the edge and asserted one cycle later,
+  // so the queue mirror is never read while it is being updated.
   localparam longint unsigned NoOwner = '1;
+  // Cycles from the arrival of a write-back to its removal from the queue, two below the
+  // specification's 64 cycles from the first cycle of res_valid
+  localparam longint unsigned WritebackWaitMax = 62;
 
   longint unsigned alloc_count     [FRAG_ENTRIES];
-  longint unsigned issued          [int]          [$];
+  int unsigned     owed            [FRAG_ENTRIES];
+  longint unsigned issued          [FRAG_ENTRIES] [$];
   longint unsigned queued_owner    [           $];
+  longint unsigned queued_arrival  [           $];
+  longint unsigned now;
   logic            owner_stale_q;
   logic            owner_drop_q;
-  logic            owner_alias_q;
+  logic            owner_twice_q;
   logic            owner_missing_q;
+  logic            reserved_wrong_q;
+  logic            wait_long_q;
   logic            known_write_q;
-
-  function automatic int tag_key(cal_frag_tag_t tag);
-    return int'({tag.index, tag.gen});
-  endfunction
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      for (int entry = 0; entry < FRAG_ENTRIES; entry++) alloc_count[entry] = 0;
-      issued.delete();
+      for (int entry = 0; entry < FRAG_ENTRIES; entry++) begin
+        alloc_count[entry] = 0;
+        owed[entry] = 0;
+        issued[entry].delete();
+      end
       queued_owner.delete();
-      owner_stale_q   <= 1'b0;
-      owner_drop_q    <= 1'b0;
-      owner_alias_q   <= 1'b0;
-      owner_missing_q <= 1'b0;
-      known_write_q   <= 1'b0;
+      queued_arrival.delete();
+      now = 0;
+      owner_stale_q    <= 1'b0;
+      owner_drop_q     <= 1'b0;
+      owner_twice_q    <= 1'b0;
+      owner_missing_q  <= 1'b0;
+      reserved_wrong_q <= 1'b0;
+      wait_long_q      <= 1'b0;
+      known_write_q    <= 1'b0;
     end else begin
       longint unsigned head_owner;
       longint unsigned current;
       longint unsigned arriving;
-      int              key;
+      int              entry;
+      now++;
       head_owner = (queued_owner.size() > 0) ? queued_owner[0] : NoOwner;
       current = alloc_count[wb_index];
 
       // Checks of the queue head
       owner_stale_q <= wb_write && (head_owner != current);
-      owner_drop_q <= wb_check && !wb_gen_match && valid_q[wb_index] && (head_owner == current)
-          && !(decide_alloc_d && (decide_entry_d == wb_index));
+      owner_drop_q <= wb_pop && !wb_write && valid_q[wb_index] && (head_owner == current);
       known_write_q <= wb_write && known_q[wb_index];
+      wait_long_q <= wb_pop && (queued_arrival.size() > 0)
+          && (now - queued_arrival[0] > WritebackWaitMax);
+
+      // The reserved bits as they were before this edge
+      reserved_wrong_q <= 1'b0;
+      for (int index = 0; index < FRAG_ENTRIES; index++) begin
+        if (reserved_q[index] != (owed[index] != 0)) reserved_wrong_q <= 1'b1;
+      end
 
       // Tags issued at D, before the arrivals, because the unit testbench may present a
       // write-back in the cycle of its tag
-      owner_alias_q <= 1'b0;
+      owner_twice_q <= 1'b0;
       if (tag_issue) begin
-        key = tag_key(frag_cache_tag_d);
+        entry = int'(frag_cache_tag_d.index);
         current = alloc_count[decide_entry_d] + (decide_alloc_d ? 1 : 0);
-        if (issued.exists(key)) begin
-          foreach (issued[key][position]) begin
-            if (issued[key][position] != current) owner_alias_q <= 1'b1;
-          end
-        end
-        issued[key].push_back(current);
+        if (owed[entry] != 0) owner_twice_q <= 1'b1;
+        owed[entry]++;
+        issued[entry].push_back(current);
       end
 
       // Queue mirror
-      if (wb_pop && (queued_owner.size() > 0)) void'(queued_owner.pop_front());
+      if (wb_pop && (queued_owner.size() > 0)) begin
+        void'(queued_owner.pop_front());
+        void'(queued_arrival.pop_front());
+        if (owed[wb_index] != 0) owed[wb_index]--;
+      end
       owner_missing_q <= 1'b0;
       if (arb_frag_wb_valid) begin
-        key = tag_key(arb_frag_wb_tag);
+        entry = int'(arb_frag_wb_tag.index);
         arriving = NoOwner;
-        if (issued.exists(key) && (issued[key].size() > 0)) begin
-          arriving = issued[key].pop_front();
+        if (issued[entry].size() > 0) begin
+          arriving = issued[entry].pop_front();
         end else begin
           owner_missing_q <= 1'b1;
         end
         queued_owner.push_back(arriving);
+        queued_arrival.push_back(now);
       end
       if (decide_alloc_d) alloc_count[decide_entry_d] = alloc_count[decide_entry_d] + 1;
     end
@@ -203,20 +218,35 @@ module cal_frag_table_sva
   assert property (!owner_drop_q)
   else $error("%m: write-back of the current allocation of a live entry was dropped");
 
-  frag_wb_generation_unique :
-  assert property (!owner_alias_q)
-  else $error("%m: tag issued with the generation of an earlier allocation still in flight");
+  frag_wb_tag_unique :
+  assert property (!owner_twice_q)
+  else $error("%m: tag issued for an entry that still owes a write-back");
 
   frag_wb_issued :
   assert property (!owner_missing_q)
   else $error("%m: write-back without an issued tag");
 
+  frag_reserved_while_owed :
+  assert property (!reserved_wrong_q)
+  else $error("%m: reserved bit differs from the write-backs owed to the entry");
+
+  frag_no_alloc_reserved :
+  assert property (decide_alloc_d |-> !reserved_q[decide_entry_d])
+  else $error("%m: series allocated in a reserved entry");
+
+  frag_wb_wait_bound :
+  assert property (!wait_long_q)
+  else $error("%m: write-back left the queue more than %0d cycles after it came", WritebackWaitMax);
+
   frag_wb_known_cover :
   cover property (known_write_q);
 
+  frag_reserved_dead_cover :
+  cover property (wb_pop && !wb_write);
+
   // RESULT RAM PORT
   frag_result_ram_one_reader :
-  assert property ($onehot0({decide_read_d, wb_read, park_result_read}))
+  assert property ($onehot0({decide_read_d, park_result_read}))
   else $error("%m: two reads of the result RAM in one cycle");
 
   frag_result_ram_one_writer :
@@ -268,10 +298,7 @@ bind cal_frag_table cal_frag_table_sva u_cal_frag_table_sva (
     .rst_n                  (rst_n),
     .pipe_hold              (pipe_hold),
     .wb_count               (wb_count_q),
-    .wb_check               (wb_check_q),
-    .wb_checked             (wb_checked_q),
     .wb_write               (wb_write),
-    .wb_read                (wb_read),
     .wb_grant               (wb_grant),
     .wb_index               (wb_index),
     .park_result_index      (park_result_index),
@@ -283,7 +310,6 @@ bind cal_frag_table cal_frag_table_sva u_cal_frag_table_sva (
     .frag_cache_tag_d       (frag_cache_tag_d),
     .decide_entry_d         (decide_entry_d),
     .wb_pop                 (wb_pop),
-    .wb_gen_match           (wb_gen_match),
     .frag_arb_wb_ready      (frag_arb_wb_ready),
     .frag_arb_release_valid (frag_arb_release_valid),
     .frag_arb_release_result(frag_arb_release_result),
@@ -307,9 +333,11 @@ bind cal_frag_table cal_frag_table_sva u_cal_frag_table_sva (
     .head_valid             (u_decide.head_valid_q),
     .valid_q                (valid_q),
     .known_q                (known_q),
+    .reserved_q             (reserved_q),
     .decide_set_d           (decide_set_d),
     .head_set_valid_q       (head_set_valid_q),
     .head_set_known_q       (head_set_known_q),
+    .head_set_reserved_q    (head_set_reserved_q),
     .tick                   (tick_q),
     .head_created           (u_decide.head_view_q.created),
     .head_age               (u_decide.head_age_q)
