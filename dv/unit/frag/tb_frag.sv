@@ -16,6 +16,9 @@ module tb_frag;
   localparam int ReleaseBound = 160;
   // A timed-out series must have released its parked fragments this many cycles after expiry
   localparam int SweepBound = 1700;
+  // The table takes a write-back at the latest this many cycles after it is presented, and a
+  // new series in that window may or may not find its entry reserved
+  localparam int ReserveWindow = 64;
 
   logic clk;
   logic rst_n;
@@ -49,7 +52,6 @@ module tb_frag;
   logic                                  frag_arb_wb_ready;
   logic             [               2:0] frag_valid_stages;
   logic                                  frag_empty;
-  logic                                  frag_event_timeout;
 
   cal_frag_table dut (
       .clk                    (clk),
@@ -76,8 +78,7 @@ module tb_frag;
       .arb_frag_wb_result     (arb_frag_wb_result),
       .frag_arb_wb_ready      (frag_arb_wb_ready),
       .frag_valid_stages      (frag_valid_stages),
-      .frag_empty             (frag_empty),
-      .frag_event_timeout     (frag_event_timeout)
+      .frag_empty             (frag_empty)
   );
 
   // STIMULUS ITEMS
@@ -185,7 +186,6 @@ module tb_frag;
   int           park_full_count;
   int           deferrals;
   int           timeout_results;
-  int           timeout_events;
   int           direct_results;
   int           released_results;
   longint       worst_release_wait;
@@ -193,9 +193,22 @@ module tb_frag;
 
   // Write-back events
   int           known_writebacks;  // into a known result
+  int           dropped_writebacks;  // to a freed entry
   int           guard_waits;  // writes held by a read
   int           watch_entry;  // -1 for none
   int           watch_allocations;
+  int           watch_set;  // -1 for none
+  int           watch_set_allocations;
+
+  // Same-cycle paths reached
+  int           old_word_reads;  // cycles with key RAM collisions answered with the old word
+  int           stale_way_named;  // the old word named the series of the younger header
+  int           state_forwards;
+
+  // Directed checks
+  int            coded_refusals;  // first fragments with a parser code refused by a check
+  bit            reuse_check;  // the next tag must name reuse_tag_expected
+  cal_frag_tag_t reuse_tag_expected;
 
   // Write-backs
   typedef struct {
@@ -207,6 +220,15 @@ module tb_frag;
 
   writeback_t wb_pending [$];
   writeback_t wb_withheld[$];
+
+  // Entries reserved by first fragments, until the table has surely taken their write-back
+  typedef struct {
+    int     series;
+    int     round;
+    longint presented;  // -1 until the write-back is presented
+  } reservation_t;
+
+  reservation_t reservations[$];
 
   // With a prescaler the tick phase of a series is not known to the model, so an age within
   // one tick of the timeout may go either way. Lookups must stay out of that window.
@@ -248,8 +270,10 @@ module tb_frag;
   endfunction
 
   // Range rules: overlap (duplicates included), past a known total, a last fragment that ends
-  // elsewhere than a known total, or a ninth disjoint range.
-  function automatic cal_exc_e span_check(int series, bit fresh, int start, int stop, bit last);
+  // elsewhere than a known total or below a held range, a second first fragment, or a ninth
+  // disjoint range.
+  function automatic cal_exc_e span_check(int series, bit fresh, int start, int stop, bit first,
+                                          bit last);
     span_t spans[$];
     int touching;
     if (!fresh) begin
@@ -266,6 +290,10 @@ module tb_frag;
     if (!fresh && m_total_known[series]) begin
       if (stop > m_total[series]) return EXC_FRAG_OVERLAP;
       if (last && (stop != m_total[series])) return EXC_FRAG_OVERLAP;
+    end
+    foreach (spans[index]) begin
+      if (first && (spans[index].start == 0)) return EXC_FRAG_OVERLAP;
+      if (last && (stop < spans[index].stop)) return EXC_FRAG_OVERLAP;
     end
     touching = 0;
     foreach (spans[index]) begin
@@ -298,6 +326,44 @@ module tb_frag;
     end
     m_complete[series] = m_total_known[series] && (merged.size() == 1) && (merged[0].start == 0)
         && (merged[0].stop == m_total[series]);
+  endfunction
+
+  // Reserved entries of freed series also take a way. A write-back presented less than
+  // ReserveWindow cycles ago may or may not have ended its reservation.
+  function automatic void reserved_in_set(int set, longint now, inout int occupied,
+                                          output int unsure);
+    unsure = 0;
+    foreach (reservations[index]) begin
+      int series;
+      series = reservations[index].series;
+      if ((series_set[series] == set)
+          && (!m_live[series] || (m_round[series] != reservations[index].round))) begin
+        if ((reservations[index].presented < 0) || (now <= reservations[index].presented + 1)) begin
+          occupied++;
+        end else if (now < reservations[index].presented + ReserveWindow) begin
+          unsure++;
+        end
+      end
+    end
+  endfunction
+
+  function automatic void reservations_present(int series, int round, longint now);
+    foreach (reservations[index]) begin
+      if ((reservations[index].series == series) && (reservations[index].round == round)) begin
+        reservations[index].presented = now;
+      end
+    end
+  endfunction
+
+  function automatic void reservations_expire(longint now);
+    reservation_t kept[$];
+    foreach (reservations[index]) begin
+      if ((reservations[index].presented < 0)
+          || (now < reservations[index].presented + ReserveWindow)) begin
+        kept.push_back(reservations[index]);
+      end
+    end
+    reservations = kept;
   endfunction
 
   function automatic int live_in_set(int set, longint now);
@@ -362,6 +428,10 @@ module tb_frag;
     series = item.series;
     h_decided[item.handle] = now;
     h_done[item.handle] = 1'b0;
+    if (reuse_check && tag_valid) begin
+      if (tag.index != reuse_tag_expected.index) fail("new series not in the freed reserved entry");
+      reuse_check = 1'b0;
+    end
     lookup = item.is_fragment && ((item.exception == EXC_NONE)
         || (item.is_first && (item.exception != EXC_MAC_ERROR)));
     expect_s10 = 1'b0;
@@ -378,13 +448,21 @@ module tb_frag;
     if (expired(series, now)) expire_series(series);
     fresh = !m_live[series];
     code  = EXC_NONE;
-    if (fresh && (live_in_set(series_set[series], now) >= FRAG_WAYS)) begin
-      code = EXC_FRAG_SET_FULL;
+    if (fresh) begin
+      int occupied;
+      int unsure;
+      occupied = live_in_set(series_set[series], now);
+      reserved_in_set(series_set[series], now, occupied, unsure);
+      if (occupied >= FRAG_WAYS) begin
+        code = EXC_FRAG_SET_FULL;
+      end else if (occupied + unsure >= FRAG_WAYS) begin
+        fail($sformatf("stimulus: series %0d needs a way within a reservation window", series));
+      end
     end
     start = item.offset * 8;
     stop  = start + item.length;
     if (code == EXC_NONE) begin
-      code = span_check(series, fresh, start, stop, !item.more);
+      code = span_check(series, fresh, start, stop, item.is_first, !item.more);
     end
 
     // Outcome
@@ -393,6 +471,7 @@ module tb_frag;
       h_exception[item.handle] = code;
       if (item.exception != EXC_NONE) begin
         h_kind[item.handle] = H_PASS;
+        if (code != EXC_NONE) coded_refusals++;
         if (bypass || tag_valid)
           fail($sformatf("first fragment %0d with a parser exception", item.handle));
       end else if (code != EXC_NONE) begin
@@ -422,9 +501,14 @@ module tb_frag;
           m_result[series].exception = item.exception;
         end else begin
           writeback_t writeback;
+          reservation_t reservation;
           writeback.tag = tag;
           writeback.series = series;
           writeback.round = m_round[series];
+          reservation.series = series;
+          reservation.round = m_round[series];
+          reservation.presented = -1;
+          reservations.push_back(reservation);
           if (series_wb_delay[series] < 0) begin
             wb_withheld.push_back(writeback);
           end else begin
@@ -758,7 +842,6 @@ module tb_frag;
     // Release port
     arb_frag_release_ready = $urandom_range(99) < ready_percent;
     #1;
-    if (frag_event_timeout) timeout_events++;
     if (frag_arb_release_valid && arb_frag_release_ready) begin
       check_result(frag_arb_release_result, 1'b1);
       last_progress = cycle;
@@ -772,6 +855,7 @@ module tb_frag;
       arb_frag_wb_valid = 1'b1;
       arb_frag_wb_tag = writeback.tag;
       arb_frag_wb_result = series_value[writeback.series];
+      reservations_present(writeback.series, writeback.round, cycle);
       if ((writeback.round == m_round[writeback.series]) && m_live[writeback.series] && !expired(
               writeback.series, cycle
           )) begin
@@ -784,13 +868,20 @@ module tb_frag;
       end
     end
 
+    reservations_expire(cycle);
     if (dut.wb_write && dut.known_q[dut.wb_index]) known_writebacks++;
+    if (dut.wb_pop && !dut.wb_write) dropped_writebacks++;
     if (dut.decide_update_d.valid && (int'(dut.decide_entry_d) == watch_entry)) begin
       watch_allocations++;
     end
-    if (dut.wb_wants && dut.wb_checked_q && !dut.decide_result_write_d && !dut.wb_write_grant) begin
+    if (dut.decide_update_d.valid && (int'(dut.decide_set_d) == watch_set)) begin
+      watch_set_allocations++;
+    end
+    if (dut.wb_wants && !dut.decide_result_write_d && !dut.wb_grant) begin
       guard_waits++;
     end
+    if (dut.u_decide.state_forward && dut.u_decide.head_load) state_forwards++;
+    old_word_answer();
 
     // Pipeline bookkeeping of this cycle
     if (!pipe_hold && s8_valid) begin
@@ -803,6 +894,42 @@ module tb_frag;
 
     if (cycle - last_progress > WatchdogCycles) fail("watchdog");
   endtask
+
+  // OLD WORD MODE
+  // The register file model answers a read that meets a write to its row with random data. The
+  // macro may also return the old word, and with +old_word=1 every key RAM read does that, so
+  // that the way written in the read cycle still names the series it held before.
+  bit                 old_word_mode;
+  logic [FRAG_WAYS-1:0] key_collision;
+  logic [FRAG_WAYS-1:0] old_word_due;
+
+  for (genvar way = 0; way < FRAG_WAYS; way++) begin : g_old_word
+    assign key_collision[way] = dut.u_banks.g_way[way].u_key_ram.we
+        && dut.u_banks.g_way[way].u_key_ram.re
+        && (dut.u_banks.g_way[way].u_key_ram.waddr == dut.u_banks.g_way[way].u_key_ram.raddr);
+
+    always @(negedge clk) begin
+      if (old_word_due[way]) begin
+        force dut.u_banks.g_way[way].u_key_ram.rdata = dut.u_banks.g_way[way].u_key_ram.read_data_q;
+        @(posedge clk);
+        #1;
+        release dut.u_banks.g_way[way].u_key_ram.rdata;
+      end
+    end
+  end
+
+  // Called last in a cycle: arm the old word for the collisions of this cycle, and count the
+  // view compares in which an old word named the younger header's series.
+  function automatic void old_word_answer();
+    for (int way = 0; way < FRAG_WAYS; way++) begin
+      if (dut.u_view.fresh_q && dut.u_view.way_named[way] && dut.u_view.way_written[way]
+          && old_word_due[way]) begin
+        stale_way_named++;
+      end
+    end
+    old_word_due = old_word_mode ? key_collision : '0;
+    if (old_word_due != '0) old_word_reads++;
+  endfunction
 
   // A series that starts a new round keeps the facts of the old one for its waiting handles
   function automatic void prepare_round(item_t item);
@@ -955,6 +1082,15 @@ module tb_frag;
     repeat (extra) step();
   endtask
 
+  // Run until every header has been decided and every due write-back presented
+  task automatic run_until_decided(int extra);
+    while ((stimulus.size() > 0) || s7_valid || s8_valid || (fifo.size() > 0)
+           || (wb_pending.size() > 0) || defer_valid) begin
+      step();
+    end
+    repeat (extra) step();
+  endtask
+
   task automatic idle(int cycles);
     repeat (cycles) step();
   endtask
@@ -1091,35 +1227,58 @@ module tb_frag;
     stimulus.push_back(item);
   endfunction
 
-  // A first fragment without payload shares no byte with its series, so the series takes a
-  // second first fragment and the later write-back lands on a known result while the parked
-  // pieces are read. A copy of the empty range, held on its own, is an exact duplicate.
+  function automatic void add_coded(int series, bit more, int offset, int length,
+                                    cal_exc_e exception);
+    add_piece(series, offset == 0, more, offset, length);
+    stimulus[$].exception = exception;
+  endfunction
+
+  function automatic void series_setup(int series, int set, int wb_delay);
+    series_set[series] = set;
+    series_wb_delay[series] = wb_delay;
+    series_value[series].action = 16'($urandom());
+    series_value[series].queue = 7'($urandom());
+    series_value[series].exception = EXC_NONE;
+  endfunction
+
+  task automatic release_withheld();
+    writeback_t writeback;
+    writeback = wb_withheld.pop_front();
+    writeback.due = cycle;
+    wb_pending.push_back(writeback);
+  endtask
+
+  // A first fragment without payload has the empty range [0, 0), which shares no byte with the
+  // series, but a series takes one first fragment only. Even rounds send two empty first
+  // fragments and then one with payload, odd rounds the reverse, so every round refuses two.
   task automatic test_empty_first(int rounds);
     for (int round = 0; round < rounds; round++) begin
       int series;
       series = 960 + round;
-      series_set[series] = (round * 3) % FRAG_SETS;
-      series_wb_delay[series] = 30;
-      series_value[series].action = 16'($urandom());
-      series_value[series].queue = 7'($urandom());
-      series_value[series].exception = EXC_NONE;
+      series_setup(series, (round * 3) % FRAG_SETS, 30);
       for (int piece = 0; piece < 6; piece++) begin
         add_piece(series, 1'b0, 1'b1, 1 + piece, 8);
       end
-      add_piece(series, 1'b1, 1'b1, 0, 0);
-      add_piece(series, 1'b1, 1'b1, 0, 0);
-      add_piece(series, 1'b1, 1'b1, 0, 8);
+      if (round % 2 == 0) begin
+        add_piece(series, 1'b1, 1'b1, 0, 0);
+        add_piece(series, 1'b1, 1'b1, 0, 0);
+        add_piece(series, 1'b1, 1'b1, 0, 8);
+      end else begin
+        add_piece(series, 1'b1, 1'b1, 0, 8);
+        add_piece(series, 1'b1, 1'b1, 0, 0);
+        add_piece(series, 1'b1, 1'b1, 0, 0);
+      end
       add_piece(series, 1'b0, 1'b0, 7, 8);
       run_until_drained(0);
     end
-    if (count_exception(EXC_FRAG_OVERLAP) != rounds) fail("empty duplicates not refused");
-    if (known_writebacks == 0) fail("no write-back reached a known series");
+    if (count_exception(EXC_FRAG_OVERLAP) != 2 * rounds) fail("second first fragments not refused");
+    if (known_writebacks != 0) fail("a write-back reached a series with a known result");
   endtask
 
-  // A first fragment's write-back is held while its series times out and its entry is taken
-  // 4,096 times, first by coded single-fragment datagrams, which free it at once, and last by the
-  // last piece of a series whose first fragment comes after the count. The held write-back then
-  // carries the generation of that series and must still be dropped.
+  // A first fragment's write-back is held while its series times out, and its set then takes
+  // 4,096 new series, first coded single-fragment datagrams, which free their entry at once, and
+  // last the last piece of a series whose first fragment follows. The held entry stays
+  // reserved, so every new series takes another way, and the held write-back is dropped.
   task automatic test_generation_wrap();
     int     set;
     longint start;
@@ -1128,44 +1287,258 @@ module tb_frag;
     while (stimulus.size() > 0) step();
     idle(int'(timeout_cycles()) + SweepBound);
 
-    // The set is empty now, so every new series takes way 0
+    // Way 0 holds the reserved entry of the freed series
     watch_entry = set * FRAG_WAYS;
     watch_allocations = 0;
+    watch_set = set;
+    watch_set_allocations = 0;
     start = cycle;
-    for (int index = 0; index < (1 << FRAG_GEN_WIDTH) - 1; index++) begin
+    for (int index = 0; index < 4095; index++) begin
       add_series(981 + index % 8, set, 64, 1, 0, 0, 0, 1'b0, 1'b0, EXC_L4_BEYOND, 0);
     end
-    series_set[990] = set;
-    series_wb_delay[990] = -1;
+    series_setup(990, set, -1);
     series_value[990].action = 16'h600D;
     series_value[990].queue = 7'd5;
-    series_value[990].exception = EXC_NONE;
     add_piece(990, 1'b0, 1'b0, 4, 32);
     while (stimulus.size() > 0) step();
     idle(10);
-    $display("MEASURE frag_wrap_allocations=%0d frag_wrap_cycles=%0d", watch_allocations,
-             cycle - start);
-    if (watch_allocations != (1 << FRAG_GEN_WIDTH)) fail("the entry was not taken 4,096 times");
+    $display("MEASURE frag_wrap_allocations=%0d frag_wrap_cycles=%0d frag_wrap_reserved=%0d",
+             watch_set_allocations, cycle - start, watch_allocations);
+    if (watch_set_allocations != 4096) fail("the set did not take 4,096 series");
+    if (watch_allocations != 0) fail("a new series took the reserved entry");
 
-    // The first fragment of the new series, then the held write-back and the new one
+    // The first fragment of the last series, then the held write-back and the new one
     add_piece(990, 1'b1, 1'b1, 0, 32);
     while (stimulus.size() > 0) step();
     idle(20);
-    begin
-      writeback_t stale;
-      stale = wb_withheld.pop_front();
-      stale.due = cycle;
-      wb_pending.push_back(stale);
-      series_value[980].action = 16'hBAD0;
-    end
+    series_value[980].action = 16'hBAD0;
+    release_withheld();
     idle(40);
-    begin
-      writeback_t fresh;
-      fresh = wb_withheld.pop_front();
-      fresh.due = cycle;
-      wb_pending.push_back(fresh);
-    end
+    release_withheld();
     run_until_drained(20);
+    if (dropped_writebacks != 1) fail("the held write-back was not dropped");
+  endtask
+
+  // Every way of a set is reserved by a first fragment whose write-back is held while its series
+  // times out. New series, one with a key of a freed series, get FRAG_SET_FULL until a held
+  // write-back is taken, and the set then takes a new series.
+  task automatic test_reserved_set_full();
+    int set;
+    set = 40;
+    for (int index = 0; index < FRAG_WAYS; index++) begin
+      series_setup(1100 + index, set, -1);
+      add_piece(1100 + index, 1'b0, 1'b1, 8, 16);
+      add_piece(1100 + index, 1'b1, 1'b1, 0, 32);
+    end
+    run_until_decided(0);
+    idle(int'(timeout_cycles()) + SweepBound);
+    if (timeout_results != FRAG_WAYS) fail("parked fragments of the freed series did not time out");
+
+    series_setup(1110, set, 0);
+    series_setup(1111, set, 0);
+    add_piece(1110, 1'b1, 1'b1, 0, 64);
+    add_piece(1111, 1'b0, 1'b1, 8, 64);
+    add_piece(1100, 1'b0, 1'b0, 4, 8);
+    run_until_drained(0);
+    if (count_exception(EXC_FRAG_SET_FULL) != 3) fail("reserved set did not refuse new series");
+
+    release_withheld();
+    idle(ReserveWindow + 4);
+    add_piece(1110, 1'b1, 1'b1, 0, 64);
+    add_piece(1110, 1'b0, 1'b0, 8, 64);
+    run_until_drained(0);
+    for (int index = 1; index < FRAG_WAYS; index++) release_withheld();
+    run_until_drained(20);
+    if (count_exception(EXC_FRAG_SET_FULL) != 3) fail("set refused a series after a reservation ended");
+    if (dropped_writebacks != FRAG_WAYS) fail("write-backs of freed series were not all dropped");
+  endtask
+
+  // One way of a set is reserved by a freed series and the three others hold live series. A
+  // new series is refused, the held write-back is dropped, and the new series then takes the
+  // entry of the freed one.
+  task automatic test_reserved_drop();
+    int set;
+    cal_frag_tag_t held_tag;
+    set = 41;
+    series_setup(1200, set, -1);
+    add_piece(1200, 1'b0, 1'b1, 8, 16);
+    add_piece(1200, 1'b1, 1'b1, 0, 64);
+    run_until_decided(0);
+    held_tag = wb_withheld[0].tag;
+    idle(int'(timeout_cycles()) * 3 / 4);
+    for (int index = 0; index < 3; index++) begin
+      series_setup(1201 + index, set, 0);
+      add_piece(1201 + index, 1'b0, 1'b1, 8, 16);
+    end
+    run_until_decided(0);
+    idle(int'(timeout_cycles()) / 4 + SweepBound);
+    if (timeout_results != 1) fail("parked fragment of the freed series did not time out");
+
+    series_setup(1210, set, 0);
+    add_piece(1210, 1'b1, 1'b1, 0, 64);
+    run_until_decided(2);
+    if (count_exception(EXC_FRAG_SET_FULL) != 1) fail("reserved entry given to a new series");
+
+    series_value[1200].action = 16'hBAD0;
+    release_withheld();
+    idle(ReserveWindow + 4);
+    if (dropped_writebacks != 1) fail("write-back of the freed series was not dropped");
+    reuse_tag_expected = held_tag;
+    reuse_check = 1'b1;
+    add_piece(1210, 1'b1, 1'b1, 0, 64);
+    add_piece(1210, 1'b0, 1'b0, 8, 64);
+    run_until_decided(2);
+    if (reuse_check) fail("the new series took no tag");
+    run_until_drained(20);
+    if (count_exception(EXC_FRAG_SET_FULL) != 1) fail("freed entry not reused");
+  endtask
+
+  // A series takes one first fragment, empty or not, with or without a parser exception
+  task automatic test_second_first();
+    // Accepted first fragment, then an equal one, a shorter one and an empty one
+    series_setup(1300, 50, 20);
+    add_piece(1300, 1'b1, 1'b1, 0, 64);
+    add_piece(1300, 1'b1, 1'b1, 0, 64);
+    add_piece(1300, 1'b1, 1'b1, 0, 32);
+    add_piece(1300, 1'b1, 1'b1, 0, 0);
+    add_piece(1300, 1'b0, 1'b0, 8, 64);
+    // Empty first fragment, then one with payload
+    series_setup(1301, 51, 20);
+    add_piece(1301, 1'b0, 1'b1, 8, 16);
+    add_piece(1301, 1'b1, 1'b1, 0, 0);
+    add_piece(1301, 1'b1, 1'b1, 0, 64);
+    add_piece(1301, 1'b0, 1'b1, 10, 16);
+    // First fragment with a parser code, then a clean one and a later piece
+    series_setup(1302, 52, 20);
+    add_coded(1302, 1'b1, 0, 64, EXC_BAD_IP);
+    add_piece(1302, 1'b1, 1'b1, 0, 64);
+    add_piece(1302, 1'b0, 1'b1, 8, 64);
+    // Clean first fragment, then one with a parser code, then a later piece
+    series_setup(1303, 53, 20);
+    add_piece(1303, 1'b1, 1'b1, 0, 64);
+    add_coded(1303, 1'b1, 0, 64, EXC_TRUNCATED);
+    add_piece(1303, 1'b0, 1'b1, 8, 64);
+    run_until_drained(0);
+    if (count_exception(EXC_FRAG_OVERLAP) != 5) fail("second first fragments not refused");
+    if (known_writebacks != 0) fail("a write-back reached a series with a known result");
+  endtask
+
+  // A first fragment with a parser code goes through every check. Refused, it records nothing
+  // and writes nothing, and accepted, its range is recorded, also with a wrapped length.
+  task automatic test_coded_first();
+    // Overlap: the coded range is not recorded and the clean first fragment is taken later
+    series_setup(1400, 60, 20);
+    add_piece(1400, 1'b0, 1'b1, 8, 64);
+    add_coded(1400, 1'b1, 0, 72, EXC_BAD_IP);
+    add_piece(1400, 1'b1, 1'b1, 0, 64);
+    // A wrapped payload length is recorded as it stands, so a later piece overlaps it
+    series_setup(1401, 61, 20);
+    add_coded(1401, 1'b1, 0, 65532, EXC_BAD_IP);
+    add_piece(1401, 1'b0, 1'b1, 8, 64);
+    add_piece(1401, 1'b0, 1'b0, 8191, 8);
+    // A last fragment below a held range
+    series_setup(1402, 62, 20);
+    add_piece(1402, 1'b0, 1'b1, 8, 64);
+    add_coded(1402, 1'b0, 0, 32, EXC_L4_BEYOND);
+    add_piece(1402, 1'b1, 1'b1, 0, 64);
+    run_until_drained(0);
+    // Range full: eight disjoint pieces, then a coded first fragment adjacent to none
+    series_setup(1403, 63, 20);
+    for (int piece = 0; piece < FRAG_RANGES; piece++) begin
+      add_piece(1403, 1'b0, 1'b1, 2 + 2 * piece, 8);
+    end
+    add_coded(1403, 1'b1, 0, 8, EXC_BAD_IP);
+    add_piece(1403, 1'b1, 1'b1, 0, 16);
+    run_until_drained(0);
+    // Set full: four live series, then a coded first fragment and a later piece of a fifth
+    for (int index = 0; index < FRAG_WAYS; index++) begin
+      series_setup(1410 + index, 2, 0);
+      add_piece(1410 + index, 1'b0, 1'b1, 8, 16);
+    end
+    series_setup(1414, 2, 0);
+    add_coded(1414, 1'b1, 0, 64, EXC_BAD_IP);
+    add_piece(1414, 1'b0, 1'b1, 8, 64);
+    run_until_drained(0);
+    if (count_exception(EXC_FRAG_OVERLAP) != 2) fail("coded range not recorded as it stands");
+    if (count_exception(EXC_FRAG_SET_FULL) != 1) fail("set full outcome missing");
+    if (coded_refusals < 4) fail("coded first fragments were not refused by each check");
+  endtask
+
+  // A last fragment that ends below a recorded range is refused and changes nothing
+  task automatic test_last_short();
+    series_setup(1500, 30, 20);
+    add_piece(1500, 1'b1, 1'b1, 0, 40);
+    add_piece(1500, 1'b0, 1'b1, 8, 64);
+    add_piece(1500, 1'b0, 1'b0, 6, 8);
+    add_piece(1500, 1'b0, 1'b0, 6, 0);
+    add_piece(1500, 1'b0, 1'b1, 5, 24);
+    add_piece(1500, 1'b0, 1'b0, 16, 32);
+    run_until_drained(0);
+    if (count_exception(EXC_FRAG_OVERLAP) != 2) fail("short last fragments not refused");
+    if (dut.valid_q != '0) fail("completed series not freed");
+  endtask
+
+  // An allocation at D in the cycle in which a younger header reads its set, with the key RAM
+  // returning the old word of the written way, and back-to-back pieces of one series, whose
+  // state is forwarded into the head register.
+  task automatic test_same_cycle(int rounds);
+    item_t filler;
+    filler = '{
+        is_fragment: 0,
+        is_first: 0,
+        more: 0,
+        offset: 0,
+        length: 0,
+        exception: EXC_NONE,
+        series: 0,
+        gap: 0,
+        handle: 0
+    };
+    old_word_mode = 1'b1;
+    for (int round = 0; round < rounds; round++) begin
+      int set;
+      int base;
+      set = 8 + round;
+      base = 1600 + 8 * round;
+      // Way 0 holds series Q while N completes in way 1
+      series_setup(base, set, 0);
+      add_piece(base, 1'b0, 1'b1, 8, 16);
+      series_setup(base + 1, set, 0);
+      add_piece(base + 1, 1'b1, 1'b1, 0, 16);
+      add_piece(base + 1, 1'b0, 1'b0, 2, 16);
+      run_until_decided(20);
+      // Q completes, so N starts again in way 0 and way 1 keeps the old key of N
+      add_piece(base, 1'b1, 1'b1, 0, 64);
+      add_piece(base, 1'b0, 1'b0, 10, 16);
+      run_until_decided(20);
+      add_piece(base + 1, 1'b0, 1'b1, 4, 16);
+      run_until_decided(4);
+      // M takes way 1 at D while the next piece of N reads the set
+      series_setup(base + 2, set, 0);
+      add_piece(base + 2, 1'b0, 1'b1, 8, 16);
+      filler.handle = handle_next;
+      handle_next = (handle_next + 1) % MaxHandles;
+      stimulus.push_back(filler);
+      add_piece(base + 1, 1'b0, 1'b1, 6, 16);
+      run_until_decided(4);
+      add_piece(base + 1, 1'b1, 1'b1, 0, 32);
+      add_piece(base + 1, 1'b0, 1'b0, 8, 16);
+      add_piece(base + 2, 1'b1, 1'b1, 0, 64);
+      add_piece(base + 2, 1'b0, 1'b0, 10, 16);
+      // Back-to-back pieces of one series, the second an exact copy of the first
+      series_setup(base + 3, set + 20, 0);
+      add_piece(base + 3, 1'b0, 1'b1, 4, 16);
+      add_piece(base + 3, 1'b0, 1'b1, 4, 16);
+      add_piece(base + 3, 1'b0, 1'b1, 6, 16);
+      add_piece(base + 3, 1'b1, 1'b1, 0, 32);
+      add_piece(base + 3, 1'b0, 1'b0, 8, 16);
+      run_until_drained(0);
+    end
+    $display("MEASURE frag_old_word_reads=%0d frag_stale_way_named=%0d frag_state_forwards=%0d",
+             old_word_reads, stale_way_named, state_forwards);
+    if (stale_way_named < rounds) fail("no old word named the series of the younger header");
+    if (state_forwards < rounds) fail("no state was forwarded into the head register");
+    if (count_exception(EXC_FRAG_OVERLAP) != rounds) fail("back-to-back copy not refused");
   endtask
 
   // Many one-unit pieces in random order, so some series run out of ranges
@@ -1245,6 +1618,7 @@ module tb_frag;
     fifo = {};
     wb_pending = {};
     wb_withheld = {};
+    reservations = {};
     s7_valid = 1'b0;
     s8_valid = 1'b0;
     idle_left = 0;
@@ -1300,6 +1674,9 @@ module tb_frag;
     s8_valid = 1'b0;
     fragment_cycles_first = -1;
     watch_entry = -1;
+    watch_set = -1;
+    old_word_mode = 1'b0;
+    old_word_due = '0;
     for (int series = 0; series < MaxSeries; series++) series_set[series] = series % FRAG_SETS;
 
     rst_n = 1'b0;
@@ -1322,6 +1699,12 @@ module tb_frag;
       "reset":    test_reset();
       "empty_first": test_empty_first(16);
       "generation_wrap": test_generation_wrap();
+      "reserved_set_full": test_reserved_set_full();
+      "reserved_drop": test_reserved_drop();
+      "second_first": test_second_first();
+      "coded_first": test_coded_first();
+      "last_short": test_last_short();
+      "same_cycle": test_same_cycle(4);
       default:    fail($sformatf("unknown test %s", test_name));
     endcase
     idle(int'(timeout_cycles()) + SweepBound);
@@ -1331,9 +1714,6 @@ module tb_frag;
       if ((h_kind[handle] == H_WAIT) || (h_kind[handle] == H_EXCEPTION)) begin
         if (!h_done[handle]) fail($sformatf("handle %0d never left", handle));
       end
-    end
-    if (timeout_events != timeout_results) begin
-      fail($sformatf("timeout events %0d, timeout results %0d", timeout_events, timeout_results));
     end
     if (!frag_empty) fail("table not empty at the end");
     checks++;
