@@ -128,18 +128,18 @@ The fragment table was rebuilt to fit the flop limit, with key and state words i
    * - F1
      - With a short timeout, a first fragment of series A misses and waits in the tracker with its tag. Other series in the same set take and free the same entry 32 times, by completion, and the 5-bit generation wraps. A later series then holds the entry with the tag's generation, and A's write-back gives that series A's action.
      - high
-     - The generation is 12 bits, so the entry must be reallocated 4,096 times while one write-back is in flight. This is not enough. A single-fragment datagram whose first fragment has a parser exception allocates and frees its series in one cycle, so one entry can be allocated at every header at D, and 4,096 allocations take 10.7 us at 384 MHz. The specification bounds neither the search nor the release of a first fragment in the miss tracker, so no flight bound rules the case out.
-     - ``frag_generation_wrap`` reproduces it and is a known failure. The assertions ``frag_wb_owner_current`` and ``frag_wb_generation_unique`` in ``cal_frag_table_sva`` check every write-back and tag against a full-width allocation count in every test of ``tb_frag`` and ``tb_fce``. Listed in the README.
+     - A 12-bit generation was tried first and is not enough, because one entry can be allocated at every header at D (a coded single-fragment datagram allocates and frees its series in one cycle) and no bound on a first fragment's time in the miss tracker rules out 4,096 allocations. The entry of a first fragment's tag is now reserved from its D cycle until the table takes its write-back, also when its series is freed meanwhile, and no series is allocated in a reserved entry. A write-back therefore finds either its own series or a freed entry, where it is dropped. The generation is gone.
+     - ``frag_generation_wrap`` (4,096 allocations in the set while the write-back is held, the reserved way never taken), ``frag_reserved_set_full``, ``frag_reserved_drop``. The assertions ``frag_wb_owner_current``, ``frag_wb_tag_unique``, ``frag_reserved_while_owed`` and ``frag_no_alloc_reserved`` in ``cal_frag_table_sva`` check every write-back and tag against a full-width allocation count in every test of ``tb_frag`` and ``tb_fce``. ``make formal`` (frag write-back proof).
    * - F2
      - Two-fragment datagrams whose first fragments hit, one per cycle. Each datagram needs four slots of the single-port result RAM (the allocation write, the write-back read and write, the release read), so at most one fragment every two cycles is sustained, not one per cycle.
      - medium
-     - The result word is held in a register file with one read and one write port. The allocation and the write-back write through the write port, and the write-back check and the release read through the read port, so such a datagram needs two slots of each port. Parked fragments were also picked lowest slot first, so under a steady stream of releases a high slot could wait for thousands of cycles (``fce_frag_dense`` measured 2,432 cycles). The search now starts after the last pick.
+     - The result word is held in a register file with one read and one write port. The write-back writes through the write port and the release reads through the read port. Since the reservation of F1 a write-back needs no check read and an allocation writes no result word, so such a datagram needs one slot of each port. Parked fragments were also picked lowest slot first, so under a steady stream of releases a high slot could wait for thousands of cycles (``fce_frag_dense`` measured 2,432 cycles). The search now starts after the last pick.
      - ``fce_frag_dense`` measures ``frag_release_max`` at 42 cycles against the test plan's bound of 1,024 (2,432 before the change). The sustained rate itself is not measured by a test.
    * - F3
      - Series N timed out in way 3 and was allocated again in way 1. A new series is allocated in way 3 in the cycle in which a fragment of N reads the set. If the register file returns the old word of way 3, two ways match N and the reduction picks way 3, whose patch then clears the match, so the fragment gets ``FRAG_SET_FULL`` or opens a second series.
      - medium
      - The way written in the read cycle is left out of the compare before the ways are reduced to one match, and the registered name compare decides it.
-     - Not covered by a directed test. The register file model returns random data in that case, so the random tests reach it without aiming at it.
+     - ``frag_same_cycle``. It makes the register file model return the old word of the way written in the read cycle, builds the case above in four sets, and fails unless the old word named the younger header's series in each of them. It also sends back-to-back pieces of one series, so that the state written at D is forwarded into the head register, and the exact copy among them must get ``FRAG_OVERLAP``.
 
 Coherence models
 ----------------
@@ -191,5 +191,5 @@ Found by tests
    * - T2
      - In ``frag_random_seed2`` a datagram was cut with a first piece of no payload. Its empty range [0, 0) shares no byte with the series, so the series took it beside its real first fragment, and the second write-back reached the entry in the cycle a parked fragment's release read it. Two empty first fragments held on their own also both passed, although the specification calls an exact duplicate an overlap, and merging them dropped the held range.
      - medium
-     - A write-back waits to write while its entry is read. An empty range that duplicates a held one gets ``FRAG_OVERLAP``. Two first fragments with different ranges stay legal, and the later write-back sets the series result.
-     - ``frag_empty_first``, and the same-entry read assertion ``frag_wb_write_not_read``.
+     - A write-back waits to write while its entry is read. An empty range that duplicates a held one gets ``FRAG_OVERLAP``. A series takes one first fragment, so a second one gets ``FRAG_OVERLAP`` whether or not either is empty, and a series result is written once.
+     - ``frag_empty_first`` (two first fragments refused in every round, no write-back into a known result), ``frag_second_first``, and the same-entry read assertion ``frag_wb_write_not_read``.

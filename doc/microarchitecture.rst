@@ -144,40 +144,41 @@ Fragment table
      - Shape
      - Contents
    * - Key RAM
-     - 4 register files of 64 x 350
-     - one per way, row = set: series key and scope, creation tick, generation
+     - 4 register files of 64 x 345
+     - one per way, row = set: series key and scope, creation tick
    * - State RAM
      - register file of 256 x 294
      - row = entry: 8 byte ranges, count, total length
    * - Result RAM
-     - register file of 256 x 39
-     - row = entry: generation and series result
+     - register file of 256 x 27
+     - row = entry: series result
    * - Entry flops
-     - 256 x 3
-     - valid, result known, complete
+     - 256 x 4
+     - valid, result known, complete, reserved
    * - Head flops
-     - 4 x 19 and 17
-     - valid, result known and age of each way of the head set, end of the head's byte range
+     - 4 x 20 and 17
+     - valid, result known, reserved and age of each way of the head set, end of the head's byte range
 
-We use register files for all three words because their write port takes the writes decided at D in the same cycle, so no write waits behind a lookup and no write queue is needed. For the result word it also lets write-backs and allocations write while releases, write-back checks and direct results read. A lookup reads the four keys of its set from S7, and S8 compares them. The state RAM is read one cycle before a header enters the D head, for the way that S8 or the skid matched, so the state of the head is held in one register only.
+We use register files for all three words because their write port takes the writes decided at D in the same cycle, so no write waits behind a lookup and no write queue is needed. For the result word it also lets write-backs and parser codes write while releases and direct results read. A lookup reads the four keys of its set from S7, and S8 compares them. The state RAM is read one cycle before a header enters the D head, for the way that S8 or the skid matched, so the state of the head is held in one register only.
 
-D decides from flops. When a header enters the head, the valid and known bits of its set, the age of each way of the set and the end of its byte range are registered with it. The bits and ages are loaded as they will be after the load cycle, so an allocation, free or timeout decided in that cycle is already in them, and the ages count on while the header waits. The ranges are checked against the stored state and against an empty state at once, and the series hit then picks one outcome. A first fragment can draw only the set and range exceptions, so its bypass and write-back tag leave out the park checks. With this the set select, the age subtraction and the series hit stay off the path from the head register through the bypass and the cache's pop into the result RAM, the park pool and the pipeline hold. The park pool finds its next candidate and its next timed-out candidate from flops and lets the free read port choose between them, so the release address does not wait for the port arbitration either.
+D decides from flops. When a header enters the head, the valid, known and reserved bits of its set, the age of each way of the set and the end of its byte range are registered with it. The bits and ages are loaded as they will be after the load cycle, so an allocation, free or timeout decided in that cycle is already in them, and the ages count on while the header waits. The ranges are checked against the stored state and against an empty state at once, and the series hit then picks one outcome. A first fragment can draw only the set and range exceptions, so its bypass and write-back tag leave out the park checks. With this the set select, the age subtraction and the series hit stay off the path from the head register through the bypass and the cache's pop into the result RAM, the park pool and the pipeline hold. The park pool finds its next candidate and its next timed-out candidate from flops and lets the free read port choose between them, so the release address does not wait for the port arbitration either.
 
 A few hazards are closed without queues:
 
 - An allocation at D writes the key of its way in the cycle of the read of a younger header. That way reads back undefined, so the allocation is registered with the result of its name compare and applied to the fresh view at S8. Allocations decided later patch the S8, capture and skid views.
 - A state written at D for the entry that is read for the next head in the same cycle is forwarded into the head state register.
-- A write-back first reads the result word of its entry and is dropped unless the generation there equals its tag. It writes in a later slot, and an allocation of the entry in between sends it back to the read.
-- D has the first claim on both ports of the result register file. A read of an entry that is written in the same cycle would return undefined data, so a write-back check or a release waits when D writes its entry, and a write-back waits to write while its entry is read.
-- A first fragment with a parser exception writes its code to the result RAM at D, together with the generation of an allocation, so the write-back queue takes outer write-backs only.
+- D has the first claim on both ports of the result register file. A read of an entry that is written in the same cycle would return undefined data, so a release waits when D writes its entry, and a write-back waits while its entry is read.
+- A first fragment with a parser exception writes its code to the result RAM at D, so the write-back queue takes only the results of tagged first fragments.
 
-The sweep reads the keys of one set every 16 cycles in a cycle without a lookup, and ways allocated in its read or check cycle are skipped until the next pass. A registered hold request gives the write-back queue, the park release and the sweep their RAM slot. Parked fragments sit in a 64-slot pool with one linked list per series and leave one per cycle through a 2-entry output queue. The pool searches for the next list head whose result is known starting from the slot after its last pick, so no slot waits behind a stream of lower slots.
+The sweep reads the keys of one set every 16 cycles in a cycle without a lookup, and ways allocated in its read or check cycle are skipped until the next pass. A set without a live series is passed in one cycle. A set with one waits at most 7 cycles for its read, because after 6 cycles the registered hold request stops the lookups, so every set that holds a live series is read at least once in 64 x 23 cycles. An expired series is freed in the cycle after the read of its set, which gives the specification's bound of 1,538 cycles with a little margin. A registered hold request gives the write-back queue, the park release and the sweep their RAM slot. Parked fragments sit in a 64-slot pool with one linked list per series and leave one per cycle through a 2-entry output queue. The pool searches for the next list head whose result is known starting from the slot after its last pick, so no slot waits behind a stream of lower slots.
 
-A fragment takes one cycle at S8 and at D whatever its set. A two-fragment datagram costs the result register file two writes (the allocation at D and the write-back) and two reads (the write-back check and the release of the parked piece), so one fragment per cycle fits the ports. Direct results at D take further reads, and denser use holds the pipeline. A forced slot costs up to three cycles of D, because the hold request is registered.
+A fragment takes one cycle at S8 and at D whatever its set. A two-fragment datagram costs the result register file one write (the write-back) and one read (the release of the parked piece), so one fragment per cycle fits the ports. Direct results at D take further reads, and denser use holds the pipeline. A forced slot costs up to three cycles of D, because the hold request is registered.
 
-A series can take two first fragments. A first fragment without payload has the empty range [0, 0), which shares no byte with any other range, so it passes the overlap check beside a first fragment with payload, in either order. Both go through the cache with the same tag and both write back. The later write-back finds the series result already known, possibly while parked fragments are reading it, and replaces it. Fragments that leave between the two write-backs carry the earlier result. An empty range that is held on its own and arrives again is an exact duplicate and gets ``FRAG_OVERLAP``. The byte compare cannot see it, so the range check finds it from its two end matches, which are computed anyway for the merge. Held ranges never touch, so both matches then name the same empty range. The flag joins the refusal beside the range-full check rather than behind the overlap compare, to keep it off the path from the state RAM to the bypass.
+The range check refuses three cases that the byte compare cannot see, and flags them beside the range-full check rather than behind the overlap compare, to keep them off the path from the state RAM to the bypass. An empty range that repeats a held empty range is found from its two end matches, which are computed anyway for the merge, because held ranges never touch and both matches then name the same empty range. A second first fragment is found from a held range that starts at zero. Only a first fragment records such a range and a merge keeps its start, so the check needs no flag of its own in the state word. A last fragment that ends below the end of a held range is found by one more compare per range.
 
-The generation is 12 bits, so a write-back is taken for current when its entry was allocated a multiple of 4,096 times while it was in flight. An entry can be allocated in every cycle of D. A first fragment with a parser exception that is also the last fragment of its datagram (an IPv6 atomic fragment, for example) allocates its series and frees it in the same cycle, so the next such fragment of the set takes the same way. 4,096 allocations therefore take 4,096 headers at D, which is 10.7 us at 384 MHz. The path of a first fragment through the miss tracker has no bound in cycles or in headers, so the design does not exclude the case. ``frag_generation_wrap`` shows it at the unit level, where the entry is taken 4,096 times in 5,294 cycles with D taking a header in 80% of them, and the held write-back is then written into the new series. The bound checker of the table counts the allocations of every entry at full width. It asserts that a write-back writes only into the allocation that issued its tag, that a write-back of the current allocation of a live entry is never dropped, and that no tag is issued with the generation of an older allocation whose tag is still in flight.
+A first fragment that takes a tag reserves its entry at D, and the reserved bit is cleared when its write-back leaves the write-back queue, written or dropped. D leaves reserved ways out of the free-way choice, so no series is allocated in an entry that still owes a write-back, and a series holds at most one tag because a second first fragment is refused. A write-back therefore writes when its entry is still valid and is dropped otherwise, with no read of the result word. The reservation is the first fragment's time in the engine, which backpressure at the result port can stretch without bound. A freed series keeps its way until then, so a set whose ways are all live or reserved refuses new series with ``FRAG_SET_FULL``. A write-back leaves the queue within 62 cycles of its arrival (``frag_wb_wait_bound``), because only parser codes written at D take the write port before it and the forced slot after 6 cycles of waiting stops D within a few more.
+
+The bound checker of the table counts the allocations of every entry at full width. It asserts that a write-back writes only into the allocation that issued its tag, that a write-back of the current allocation of a live entry is never dropped, that no tag is issued for an entry that still owes one, that the reserved bits equal the write-backs owed, and that no series is allocated in a reserved entry.
 
 With these shapes the wrappers map the table to 36 macros: 24 ``fakeregfile_64x64`` for the key RAM, 10 ``fakeregfile_128x64`` for the state RAM and 2 ``fakeregfile_128x64`` for the result word. Its cells, flops and slack inside the engine are reported per unit by ``make synth`` and quoted in the README.
 
