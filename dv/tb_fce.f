@@ -38,5 +38,6 @@ dv/sva/cal_update_ctrl_sva.sv
 dv/sva/cal_update_store_sva.sv
 dv/sva/cal_update_ctrl_progress_sva.sv
 dv/sva/cal_frag_table_sva.sv
+dv/sva/cal_frag_owner_sva.sv
 dv/sva/cal_frag_park_sva.sv
 dv/tb/tb_fce.sv

@@ -17,7 +17,11 @@ module cal_frag_owner_sva
     input logic                           wb_write,
     input logic [        INDEX_WIDTH-1:0] wb_index,
     input logic                           wb_pop,
-    input logic [FRAG_WB_COUNT_WIDTH-1:0] wb_count
+    input logic [FRAG_WB_COUNT_WIDTH-1:0] wb_count,
+    input logic                           flush,
+    input logic                           parser_valid_s7,
+    input logic [                    2:0] frag_valid_stages,
+    input logic                           frag_empty
 );
 
   default clocking @(posedge clk);
@@ -27,17 +31,17 @@ module cal_frag_owner_sva
 
   // ALLOCATION COUNT
   // Every allocation of an entry is counted at 64 bits, which never wraps in a test.
-  longint unsigned                  count_q        [ENTRIES];
-  logic            [   ENTRIES-1:0] alloc_now;
-  longint unsigned                  issue_count;
+  longint unsigned                   count_q       [      ENTRIES];
+  logic            [    ENTRIES-1:0] alloc_now;
+  longint unsigned                   issue_count;
 
   // TAGS IN FLIGHT
   // A tag is in flight from the D cycle that issues it until the table takes its write-back.
   // A write-back in the issue cycle takes the new tag only when no earlier one is in flight.
-  logic            [   ENTRIES-1:0] flight_q;
-  longint unsigned                  flight_count_q [ENTRIES];
-  logic                             wb_old;
-  logic                             wb_fresh;
+  logic            [    ENTRIES-1:0] flight_q;
+  longint unsigned                   flight_count_q[      ENTRIES];
+  logic                              wb_old;
+  logic                              wb_fresh;
 
   // WRITE-BACK QUEUE MIRROR
   logic            [INDEX_WIDTH-1:0] queue_index_q [FRAG_WB_DEPTH];
@@ -97,7 +101,7 @@ module cal_frag_owner_sva
   frag_owner_write :
   assert property (wb_write |->
       (queue_used_q != 0) && (wb_index == queue_index_q[0])
-      && (count_q[wb_index] == queue_count_q[0]))
+      && (count_q[wb_index] == queue_count_q[0]) && !alloc_now[wb_index])
   else $error("%m: write-back written into an allocation other than the one that took its tag");
 
   frag_owner_one_tag :
@@ -109,6 +113,11 @@ module cal_frag_owner_sva
   assert property (wb_valid |-> wb_old || wb_fresh)
   else $error("%m: write-back of a tag that is not in flight");
 
+  frag_owner_flush_empty :
+  assert property (flush |->
+      !parser_valid_s7 && (frag_valid_stages == '0) && frag_empty && (flight_q == '0))
+  else $error("%m: table flushed while not empty or with a tag out");
+
   frag_owner_queue :
   assert property (queue_used_q == int'(wb_count))
   else $error("%m: write-back queue count differs from the mirror");
@@ -118,16 +127,20 @@ endmodule
 bind cal_frag_table cal_frag_owner_sva #(
     .ENTRIES(Entries)
 ) u_cal_frag_owner_sva (
-    .clk         (clk),
-    .rst_n       (rst_n),
-    .tag_issue   (cache_frag_pop_d && frag_cache_tag_valid_d),
-    .tag_index   (frag_cache_tag_d.index),
-    .alloc       (decide_update_d.valid),
-    .alloc_entry (decide_entry_d),
-    .wb_valid    (arb_frag_wb_valid),
-    .wb_tag_index(arb_frag_wb_tag.index),
-    .wb_write    (wb_write),
-    .wb_index    (wb_index),
-    .wb_pop      (wb_pop),
-    .wb_count    (wb_count_q)
+    .clk              (clk),
+    .rst_n            (rst_n),
+    .tag_issue        (cache_frag_pop_d && frag_cache_tag_valid_d),
+    .tag_index        (frag_cache_tag_d.index),
+    .alloc            (decide_update_d.valid),
+    .alloc_entry      (decide_entry_d),
+    .wb_valid         (arb_frag_wb_valid),
+    .wb_tag_index     (arb_frag_wb_tag.index),
+    .wb_write         (wb_write),
+    .wb_index         (wb_index),
+    .wb_pop           (wb_pop),
+    .wb_count         (wb_count_q),
+    .flush            (hash_cache_flush),
+    .parser_valid_s7  (parser_valid_s7),
+    .frag_valid_stages(frag_valid_stages),
+    .frag_empty       (frag_empty)
 );
