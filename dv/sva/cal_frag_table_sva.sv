@@ -49,7 +49,9 @@ module cal_frag_table_sva
     input logic [FRAG_WAYS-1:0] head_set_reserved_q,
     input logic [FRAG_TICK_WIDTH-1:0] tick,
     input cal_frag_ticks_t head_created,
-    input cal_frag_ticks_t head_age
+    input cal_frag_ticks_t head_age,
+    input logic [15:0] cfg_frag_timeout,
+    input logic [FRAG_TICK_WIDTH-1:0] decide_created
 );
 
   default clocking @(posedge clk);
@@ -238,6 +240,43 @@ module cal_frag_table_sva
   assert property (!wait_long_q)
   else $error("%m: write-back left the queue more than %0d cycles after it came", WritebackWaitMax);
 
+  // SWEEP BOUND
+  // An expired series must be freed within the specification's 1,538 cycles of the cycle in
+  // which it expired. The checker keeps the creation tick of every allocation.
+  localparam longint unsigned SweepFreeMax = 1538;
+
+  logic    [FRAG_TICK_WIDTH-1:0] created_tick   [FRAG_ENTRIES];
+  longint unsigned               expired_cycles [FRAG_ENTRIES];
+  logic                          sweep_late_q;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      for (int entry = 0; entry < FRAG_ENTRIES; entry++) expired_cycles[entry] = 0;
+      sweep_late_q <= 1'b0;
+    end else begin
+      logic late;
+      late = 1'b0;
+      for (int entry = 0; entry < FRAG_ENTRIES; entry++) begin
+        if (valid_q[entry] && (FRAG_TICK_WIDTH'(tick - created_tick[entry])
+                               > FRAG_TICK_WIDTH'(cfg_frag_timeout))) begin
+          expired_cycles[entry]++;
+          if (expired_cycles[entry] > SweepFreeMax) late = 1'b1;
+        end else begin
+          expired_cycles[entry] = 0;
+        end
+      end
+      sweep_late_q <= late;
+      if (decide_alloc_d) begin
+        created_tick[decide_entry_d] = decide_created;
+        expired_cycles[decide_entry_d] = 0;
+      end
+    end
+  end
+
+  frag_sweep_bound :
+  assert property (!sweep_late_q)
+  else $error("%m: expired series still valid %0d cycles after it expired", SweepFreeMax);
+
   frag_wb_known_cover :
   cover property (known_write_q);
 
@@ -340,5 +379,7 @@ bind cal_frag_table cal_frag_table_sva u_cal_frag_table_sva (
     .head_set_reserved_q    (head_set_reserved_q),
     .tick                   (tick_q),
     .head_created           (u_decide.head_view_q.created),
-    .head_age               (u_decide.head_age_q)
+    .head_age               (u_decide.head_age_q),
+    .cfg_frag_timeout       (cfg.frag_timeout),
+    .decide_created         (decide_update_d.created)
 );
