@@ -461,6 +461,7 @@ The same properties are written as concurrent assertions in bound checkers, so e
 
 * ``cal_tracker_arbiter_sva``, ``cal_tracker_pool_sva`` and ``cal_miss_tracker_order_sva`` in ``tb_tracker``;
 * ``cal_cache_state_ref_sva`` and ``cal_result_arb_count_sva`` in ``tb_cache`` and ``tb_tracker``;
+* ``cal_frag_owner_sva`` in ``tb_frag``;
 * ``cal_update_ctrl_progress_sva`` and ``cal_regs_apb_sva`` in ``tb_fce`` only, because neither unit has a testbench of its own.
 
 .. list-table::
@@ -495,6 +496,10 @@ The same properties are written as concurrent assertions in bound checkers, so e
      - a result that enters from the pipeline (flow cache or fragment table), the tracker or the parked fragment release is held exactly once and unchanged until the port transfers it, FIFO count and pointers agree, and a tagged result is written back exactly once, with its own tag and result, in the cycle it enters the port register and only while ``frag_arb_wb_ready`` is high
      - full size (4-entry FIFO), k-induction depth 3
      - ``cal_result_arb_count_sva``
+   * - ``frag_table``
+     - a write-back writes its result only into the allocation of its entry whose series took its tag, and no tag is issued for an entry while an earlier tag of that entry is out
+     - 2 sets (8 entries) of the whole table, PDR (unbounded)
+     - ``cal_frag_owner_sva``
    * - ``regs``
      - ``pready`` low in reset, every write other than ``RULE_CMD`` completes in its first access cycle (also right after reset) and every read in its second, ``pslverr`` only when completing, a command passed on once, completed only with its answer and with ``pslverr`` when it failed, carrying the staged fields
      - full size, k-induction depth 6
@@ -507,6 +512,8 @@ Notes on the proofs:
 * The ``update_ctrl`` proof runs twice. In task ``cut`` the relocation search (``cal_update_reloc``) is cut and its outputs are free, except that it is assumed to finish its reads within eight cycles and to plan at most two moves. Task ``full`` keeps the relocation search.
 * The ``result_arb`` harness models the pipeline entry from the ports, with the action RAM word in place of the action when ``cache_arb_use_act_ram_s10`` is set and the fragment table result in place of the cache result. It assumes that the flow cache and the fragment table never both have an S10 result, that both stop in the cycle after ``arb_cache_full``, that a released miss or parked fragment holds until taken, and that two sources never offer the same handle in one cycle.
 * The bound checker ``cal_result_arb_count_sva`` counts all four sources: the flow cache and fragment table results in the S10 slot, released misses and released parked fragments. What the harness assumes of its neighbours is asserted by the checker (one S10 source, nothing in the cycle after ``arb_cache_full``, never a released miss and a parked fragment taken together). It has no write-back check, which the proof alone covers.
+* The ``frag_table`` proof reads the whole fragment table at 2 sets (parameter ``Sets``, 8 entries) with the register files in their synthesis view, a flop array whose read returns the old word when it meets a write. The harness counts the allocations of every entry in 8 bits and records the count of the tag's entry with every tag issued at D (a pop with ``frag_cache_tag_valid_d``, including an allocation in that cycle). It follows the write-back queue, and a write-back that writes its result must find its own entry with the recorded count, no allocation of that entry since the tag was issued and none in the cycle of the write. The second check is a sticky bit, so a count that wrapped after 256 allocations is caught too. A tag is out from its D cycle until ``arb_frag_wb_valid`` carries it back, and no tag may be issued for an entry while an earlier tag of that entry is out.
+* The ``frag_table`` environment keeps three rules and leaves every other input free in every cycle (parser results, set hash, pops, holds, configuration and the release port). A write-back comes only while ``frag_arb_wb_ready`` is high, which ``result_arb`` proves of the arbiter. It carries a tag that is out, or one that D issues in the same cycle, so a tag comes back at most once, after any delay. A flush (``hash_cache_flush``) comes only while no header is at S7 or in the table, the write-back queue and the park pool are empty and no tag is out, because a cache hash key write is refused unless the engine is empty. ``cal_frag_owner_sva`` asserts the tag and flush rules in every test.
 * ``regs`` is proved against its ports as they are on the main branch. Its harness keeps the APB protocol through reset, because the slave takes the access phase from a flop loaded in every cycle, also in reset.
 * ``cal_regs_apb_sva`` lets every access other than a rule command take wait states, so that it holds with a registered read path too. It asserts instead that no such access waits 16 cycles, which is a progress bound and not a wait state count.
 * The placement of rules that the update controller writes has no proof. The bound checker ``cal_update_store_sva`` checks in ``tb_search`` and ``tb_fce`` that every valid slot written goes to its own hashed row and carries the kept bits of its other row, and that the rows the relocation search reads carry them too.
