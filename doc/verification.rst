@@ -50,26 +50,30 @@ The model computes everything about a header when it is accepted:
 Fragment outcomes
 ~~~~~~~~~~~~~~~~~
 
+The model applies the range rules of the specification exactly: an overlap, an empty range equal to a held empty range, a range past a known total, a last fragment whose end differs from a known total or lies below the end of a recorded range, and a second first fragment of a series all get ``FRAG_OVERLAP`` and change nothing. A first fragment with a parser code other than ``MAC_ERROR`` goes through the same checks. When it passes, its range is recorded and its code becomes the series result at D, and when it fails, nothing changes and it keeps its own code.
+
 The specification leaves some fragment outcomes to timing. For those the model keeps the set of allowed outcomes and checks each result against it. It never takes an outcome from the design. The model knows the cycle of every acceptance and every result transfer, and uses these rules:
 
-* A series may expire from (``FRAG_TIMEOUT`` - 1) ticks after the acceptance of the fragment that allocated it, and has certainly expired (``FRAG_TIMEOUT`` + 2) ticks after it. Both edges are widened by 64 cycles to cover the distance from acceptance to D.
+* A series is expired from ``FRAG_TIMEOUT`` * (``FRAG_PRESCALE`` + 1) + 1 cycles after its allocation at D, and surely from (``FRAG_TIMEOUT`` + 1) * (``FRAG_PRESCALE`` + 1) cycles. Both edges are widened by 64 cycles to cover the distance from acceptance to D. A lookup treats a series that may be expired as undecided.
+* The sweep frees an expired series within 1,538 cycles of its expiry. A series may hold a write-back until then, because a write-back and the timeout of its series are unordered.
+* A first fragment without a parser code reserves its entry from its D cycle. The reservation surely lasts while the result port is held with another result offered, which the tests declare to the model, and surely ends when the lookup's D comes 64 cycles after the transfer of the first fragment's result. In between it may or may not hold. A freed series whose entry is reserved still fills its way.
 * A complete series may be freed from the D stage of its first fragment on. It is taken as freed for certain 64 cycles after the results of its first fragment and of every fragment that waited on it have been transferred, because the write-back happens when the first fragment's result enters the result port register.
 * A complete series is present for certain while it surely still holds parked fragments. We count its waiting fragments whose results are still open and subtract 11 (one result a cycle until the new header reaches D) and 16 (a generous bound on results between the table and the port). A positive remainder means the series cannot have been freed.
-* A fragment that waits on its series leaves with the series result when the first fragment was accepted while the series was present, and only after the first fragment's own result has been transferred, because both pass through the result port register. The write-back can come no earlier than the D stage of the first fragment and the transfer of the result before it. When that is after the series has certainly expired, the write-back was dropped and the waiting fragments must leave with ``FRAG_TIMEOUT``.
-* A waiting fragment may leave with ``FRAG_TIMEOUT`` when its result is transferred after the earliest expiry, unless the first fragment's result left the engine more than the release bound (1,024 cycles, below) before that expiry.
-* ``FRAG_PARK_FULL`` is predicted when 64 fragments are parked for certain, that is, their series has no first fragment yet. ``FRAG_SET_FULL`` is predicted when four series of the set are present for certain.
+* A fragment that waits on its series leaves with the series result when the first fragment was accepted while the series was present, and only after the first fragment's own result has been transferred, or after its D stage for a first fragment with a parser code. The write-back can come no earlier than the D stage of the first fragment and the transfer of the result before it. When that is after the series was surely freed, the write-back was dropped and the waiting fragments must leave with ``FRAG_TIMEOUT``.
+* A waiting fragment may leave with ``FRAG_TIMEOUT`` when its result is transferred after the earliest expiry, unless the first fragment's result left the engine more than the release bound (1,024 cycles, below) before that expiry. In tests that keep ``res_ready`` high, it must also be transferred within 256 cycles of the sweep bound.
+* ``FRAG_PARK_FULL`` is predicted when 64 fragments are parked for certain, that is, their series has no first fragment yet. ``FRAG_SET_FULL`` is predicted when four ways of the set hold a series or a reservation for certain.
 * A fragment that overlaps a complete series which may already have been freed is allowed ``FRAG_OVERLAP`` or a new series, in which it waits and later times out.
 
-A lookup inside a timeout window, a set that may or may not be full and a park pool that may or may not be full are reported as errors, because the tests are built to avoid them. The tests pick fragment IDs so that a set never holds more than two series they did not intend, keep fewer than 56 fragments waiting, and keep every arrival of a series well inside its lifetime or well after it.
+A lookup inside a timeout window, a set that may or may not be full and a park pool that may or may not be full are reported as errors, because the tests are built to avoid them. The tests pick fragment IDs so that a set never holds more than two series or reservations they did not intend, keep fewer than 56 fragments waiting, and keep every arrival of a series well inside its lifetime or well after it. The pieces that a test cuts can be empty or shorter than the minimum frame. Such a frame is padded, and the test sets its IP length back to the piece. An overlapping piece that a test makes up lies 8 bytes into a piece, so it never spans an empty range alone, where the specification does not say whether a range overlaps.
 
 The parser part of the model follows the cut-header and precedence rules of the specification. A header whose length field lies at byte 128 or above is taken at its minimum length, and a field check is made only when every byte it reads lies below byte 128. The model is checked against the parser case file by the ``parser_model`` test, which needs no RTL.
 
 Counters
 ~~~~~~~~
 
-The model keeps every counter as a 64-bit value with its own high-word latch. Four counters have events that are visible at the ports, and the model follows them cycle by cycle: ``HEADER`` (acceptance), ``RESULT`` (transfer), ``EXCEPTION`` (transfer with a nonzero code) and ``STALL`` (``hdr_valid`` high and ``hdr_ready`` low). The monitor hands the model the events of a clock edge before the APB access that completes on it, and the model applies them at the end of the edge. A low-word read therefore sees the count from the start of the cycle and latches its high word, and a write or clear in that cycle drops the event. The model counts the dropped events, so that a test can show that a write or clear met one.
+The model keeps every counter as a 64-bit value with its own high-word latch. Five counters have events that are visible at the ports, and the model follows them cycle by cycle: ``HEADER`` (acceptance), ``RESULT`` (transfer), ``EXCEPTION`` (transfer with a nonzero code), ``FRAG_TIMEOUT`` (transfer with that code) and ``STALL`` (``hdr_valid`` high and ``hdr_ready`` low). The monitor hands the model the events of a clock edge before the APB access that completes on it, and the model applies them at the end of the edge. A low-word read therefore sees the count from the start of the cycle and latches its high word, and a write or clear in that cycle drops the event. The model counts the dropped events, so that a test can show that a write or clear met one.
 
-Reads of these four counters are predicted exactly on every access, in both words. The cache counters change inside the pipeline, so their reads are not predicted while traffic runs, and their latch is unknown after such a read. They are compared as 64-bit values after a drain, as before.
+``FRAG_TIMEOUT`` counts transfers with that code and is followed the same way. Reads of these five counters are predicted exactly on every access, in both words. The cache counters change inside the pipeline, so their reads are not predicted while traffic runs, and their latch is unknown after such a read. They are compared as 64-bit values after a drain, as before.
 
 After a reset in mid-traffic the synchronized reset may still hold the counters while ``hdr_valid`` is already high, so ``STALL`` is unknown to the model from a stall event before the first completed transfer until the next clear.
 
@@ -83,7 +87,7 @@ Scoreboard
 * Exactly one result per handle. Handles come from a free pool and return to it only after their result. A result for a handle that is not open is an error, and so is a test that ends with an open handle.
 * Per-flow order. Every header without an exception is queued under its key, and its result must be the oldest open one of that key. Non-first fragments that take their series' result are outside this rule.
 * Series order. A fragment that leaves with its series' result must be the oldest open fragment of that series.
-* Every field of every result equals the model's, or for a fragment that waits on its series lies in the allowed set above. ``FRAG_TIMEOUT`` must equal the number of results that left with that code.
+* Every field of every result equals the model's, or for a fragment that waits on its series lies in the allowed set above. ``FRAG_TIMEOUT`` counts at the transfer, like ``RESULT``, so its reads are predicted exactly.
 * Register reads equal the model wherever the value is predictable (status bits and the cache counters are checked by the tests).
 * Every write completes in its first access cycle, except ``RULE_CMD`` writes (at most 32 wait cycles), and every read completes in its second. The first cycles after reset are exempt.
 * A watchdog ends a test with ``$fatal`` after 20,000 cycles without progress while headers are open.
@@ -357,6 +361,18 @@ Every test runs ``tb_fce`` with a fixed seed from ``dv/tests.list``, from random
    * - ``frag_limits``
      - Six series in one set, of which the fifth and sixth (a first fragment) get ``FRAG_SET_FULL``. Eight disjoint ranges, a ninth refused with ``FRAG_RANGE_FULL``, an adjacent and a bridging piece that merge, the ninth then taken, and a distant last piece refused. 64 parked pieces, then a piece of a new series and one of a known series refused with ``FRAG_PARK_FULL``. All 68 fragments left parked without a first fragment time out.
      - ``frag_timeouts``
+   * - ``frag_series_short_seed3``, ``4``
+     - As ``frag_series``, with pieces cut from 0 to 160 bytes: a quarter of the pieces before the last are empty, a third are 8 to 40 bytes, and the last is 0 to 47 bytes. Empty pieces repeat held empty ranges, an empty piece at offset 0 makes a second first fragment, and pieces shorter than the minimum frame carry padding after their IP length.
+     - ``frag_kinds``, ``frag_timeouts``
+   * - ``frag_rules``
+     - Directed cases in two rounds, with ``res_ready`` high always and half the cycles. A second first fragment, empty after a full one and full after an empty one, gets ``FRAG_OVERLAP``, and the pieces carry the first one's result. A first fragment with ``TRUNCATED`` after a clean one, and one that overlaps a recorded piece, keep their code and record nothing, so the clean first fragment after the second is taken. A coded first fragment sets the series result, and a clean one after it gets ``FRAG_OVERLAP``. A last fragment, full or empty, that ends below a recorded range gets ``FRAG_OVERLAP`` and the real last piece is taken. An empty piece held alone is refused when repeated and taken once a piece touches it. Then the parked pieces of three series without a first fragment must time out within 256 cycles of the sweep bound, and ``FRAG_TIMEOUT`` is read every few cycles while 20 timed-out pieces leave at 30% ``res_ready``. The test checks that the model predicts the outcome each case needs.
+     - ``frag_sweep_late_max``
+   * - ``frag_stale_wb``
+     - Three rounds with the result port held behind a MAC error result. Two first fragments miss and reserve their entries, their series time out, and four times a pair of new series takes the other two ways of the set and times out. A fifth series then gets ``FRAG_SET_FULL``. After the release the late write-backs are dropped, so every parked piece, those of the live pair included, leaves with ``FRAG_TIMEOUT``.
+     - ``frag_reserved_full``
+   * - ``frag_rate``
+     - Two-fragment datagrams of 256 warm flows, so each first fragment hits, 2,000 at 77.5% of cycles and 2,000 back to back, each a new series in a set with a free way, ``res_ready`` always high. Results and counters exact. Stall cycles are reported, with no target.
+     - ``frag_rate_stall_cycles_*``, ``frag_rate_cycles_*``
    * - ``store_full``
      - Six TCP flows whose keys, under a group mask of both IPv4 addresses and both ports, have equal 32-bit store hashes, so all six rules have the same two candidate rows. The test finds them from the null space of the store hash, which is linear, using the store's fixed key from ``cal_search_pkg``. Four inserts fill the rows and must succeed. The fifth and sixth, at top priority, must be refused with ``pslverr`` and ``RULE_STATUS`` 5, because every resident's other row is the same full row. A delete frees a slot and the fifth is then taken, and the sixth is refused again. Traffic on all six flows after each command shows that a refused rule was not stored (a low-priority rule matches every flow), and counters are exact.
      - ``rules_refused_full``
@@ -396,7 +412,8 @@ The tests meant to reach each point:
 * parked fragments released after their first fragment, and a later piece behind them (``frag_dense``, ``frag_order``), also once the result is known (``frag_behind``);
 * a complete series kept while fragments remain parked (``frag_behind``);
 * a first fragment's parser exception written back (``frag_exception``);
-* a series timeout with its first fragment outstanding (``frag_miss_timeout``), also while the first fragment waits in another miss's chain (``frag_merge_timeout``);
+* a series timeout with its first fragment outstanding (``frag_miss_timeout``), also while the first fragment waits in another miss's chain (``frag_merge_timeout``), and a set kept full by reserved entries (``frag_stale_wb``);
+* empty and short pieces, second first fragments and last fragments below a recorded range (``frag_series_short_*``, ``frag_rules``);
 * an insert refused with ``TABLE_FULL`` (``store_full``);
 * a fill that takes a forced slot (``fill_slot``);
 * a result held from before an update point until the commit (``held_update``);

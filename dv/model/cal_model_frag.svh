@@ -5,6 +5,10 @@ localparam longint CAL_FRAG_EDGE_MARGIN = 64;
 // A write-back reaches the series at most this long after the first fragment's result leaves.
 localparam longint CAL_FRAG_WRITEBACK_SLACK = 64;
 localparam longint CAL_FRAG_RELEASE_BOUND = 1024;  // result known to a parked fragment's result
+localparam longint CAL_FRAG_SWEEP_BOUND = 1538;  // expiry to freeing by the sweep
+localparam longint CAL_FRAG_RESERVE_TAIL = 64;  // first offer of a first fragment to its free entry
+// A timed-out fragment leaves within this time of its sweep deadline while the port is ready.
+localparam longint CAL_FRAG_TIMEOUT_RELEASE = 256;
 // Results of one series that can sit between the table and the result port, with a wide margin.
 localparam int CAL_FRAG_RESULT_PATH = 16;
 
@@ -33,12 +37,14 @@ class cal_frag_series;
   longint alloc_cycle;
   longint expire_min;
   longint expire_max;
+  longint sweep_max;  // freed by now whatever the lookups
   int range_start[$];
   int range_end[$];
   int total_len;
   bit phantom;  // may or may not exist, see FRAG_ROUTE_EITHER
 
   bit first_seen;
+  bit carries_tag;  // first fragment carries the entry through the cache, entry reserved
   longint first_cycle;
   longint first_done;  // transfer cycle of the first fragment's result, -1 before
   longint writeback_min;  // earliest cycle its result can have entered the result port register
@@ -56,11 +62,13 @@ class cal_frag_series;
     this.serial = serial;
     alloc_cycle = now;
     tick = longint'(prescale) + 1;
-    expire_min = now + (longint'(timeout) - 1) * tick - CAL_FRAG_EDGE_MARGIN;
-    expire_max = now + (longint'(timeout) + 2) * tick + CAL_FRAG_EDGE_MARGIN;
+    expire_min = now + longint'(timeout) * tick + 1 - CAL_FRAG_EDGE_MARGIN;
+    expire_max = now + (longint'(timeout) + 1) * tick + CAL_FRAG_EDGE_MARGIN;
+    sweep_max = expire_max + CAL_FRAG_D_OFFSET + CAL_FRAG_SWEEP_BOUND;
     total_len = -1;
     phantom = 1'b0;
     first_seen = 1'b0;
+    carries_tag = 1'b0;
     first_cycle = -1;
     first_done = -1;
     writeback_min = -1;
@@ -88,7 +96,7 @@ class cal_frag_series;
     return waiting.size() - int'(CAL_FRAG_D_OFFSET) - 1 - CAL_FRAG_RESULT_PATH;
   endfunction
 
-  // 2 present, 1 unknown, 0 freed
+  // Series that a lookup can match: 2 present, 1 unknown, 0 freed
   function int presence(longint now);
     if (timed_out || now >= expire_max) return 0;
     if (phantom) return 1;
@@ -101,12 +109,34 @@ class cal_frag_series;
     return 2;
   endfunction
 
-  function string range_check(int start, int stop, bit last, output cal_exc_e code);
+  // Entry reserved by a first fragment whose write-back may still come: 2 surely, 1 perhaps.
+  // It ends within 64 cycles of the first offer at the port, which is no later than the transfer.
+  function int reserved(longint now, bit frozen);
+    if (!carries_tag) return 0;
+    if (first_done >= 0) return now + CAL_FRAG_D_OFFSET >= first_done + CAL_FRAG_RESERVE_TAIL ? 0 : 1;
+    return frozen ? 2 : 1;
+  endfunction
+
+  // Way held by a live series or a reservation: 2 surely, 1 perhaps, 0 free
+  function int occupancy(longint now, bit frozen);
+    int live;
+    int held;
+    live = presence(now);
+    held = reserved(now, frozen);
+    return live > held ? live : held;
+  endfunction
+
+  function string range_check(int start, int stop, bit last, bit first, output cal_exc_e code);
     int merged;
     code = EXC_NONE;
     foreach (range_start[index]) begin
       if (start < range_end[index] && stop > range_start[index]) code = EXC_FRAG_OVERLAP;
+      if (start == stop && range_start[index] == start && range_end[index] == stop) begin
+        code = EXC_FRAG_OVERLAP;
+      end
+      if (last && range_end[index] > stop) code = EXC_FRAG_OVERLAP;
     end
+    if (first && first_seen) code = EXC_FRAG_OVERLAP;
     if (total_len >= 0 && stop > total_len) code = EXC_FRAG_OVERLAP;
     if (last && total_len >= 0 && stop != total_len) code = EXC_FRAG_OVERLAP;
     if (code != EXC_NONE) return "";
@@ -114,18 +144,7 @@ class cal_frag_series;
     foreach (range_start[index]) begin
       if (range_end[index] == start || range_start[index] == stop) merged--;
     end
-    if (merged > int'(FRAG_RANGES)) begin
-      code = EXC_FRAG_RANGE_FULL;
-      return "";
-    end
-    if (last && total_len < 0) begin
-      foreach (range_end[index]) begin
-        if (range_end[index] > stop) begin
-          return $sformatf("series %0d: last fragment ends at %0d below a recorded range", serial,
-                           stop);
-        end
-      end
-    end
+    if (merged > int'(FRAG_RANGES)) code = EXC_FRAG_RANGE_FULL;
     return "";
   endfunction
 
@@ -176,6 +195,15 @@ class cal_model_frag;
   int overlap_parked;  // overlaps on a complete series that still holds parked fragments
   longint last_transfer;
 
+  // The test holds the result port with another result offered, so no first fragment's result
+  // can enter the port register and every reservation holds.
+  bit frozen;
+  longint frozen_used;  // last acceptance that relied on it
+  bit sweep_checked;  // the port is always ready, so timed-out fragments leave by the sweep bound
+  longint timeout_late_max;  // FRAG_TIMEOUT transfer after the sweep deadline
+  int reserved_full;  // FRAG_SET_FULL predicted with a reserved way in the set
+  int reserved_in_set;  // freed series still reserved in the set of the last set_load
+
   function new();
     reset();
   endfunction
@@ -194,6 +222,25 @@ class cal_model_frag;
     queued_behind = 0;
     overlap_parked = 0;
     last_transfer = -1;
+    frozen = 1'b0;
+    frozen_used = -1;
+    sweep_checked = 1'b0;
+    timeout_late_max = -1;
+    reserved_full = 0;
+  endfunction
+
+  function void freeze();
+    frozen = 1'b1;
+  endfunction
+
+  // Returns an error when a lookup that counted on the freeze may reach D after its end.
+  function string unfreeze(longint now);
+    frozen = 1'b0;
+    if (frozen_used >= 0 && now < frozen_used + CAL_FRAG_D_OFFSET + CAL_FRAG_EDGE_MARGIN) begin
+      return $sformatf("result port released %0d cycles after a lookup that needed it held",
+                       now - frozen_used);
+    end
+    return "";
   endfunction
 
   // A cache hash key write clears every series. The engine is empty then.
@@ -221,27 +268,30 @@ class cal_model_frag;
     return count;
   endfunction
 
-  // Series that may hold a way of the set: surely present and perhaps present.
+  // Ways of the set that hold a series or a reservation: surely and perhaps.
   function void set_load(int set, longint now, output int sure, output int maybe);
+    int held;
     sure  = 0;
     maybe = 0;
+    held  = 0;
     foreach (entries[index]) begin
       if (entries[index].set == set) begin
-        case (entries[index].presence(now))
+        case (entries[index].occupancy(now, frozen))
           2: sure++;
           1: maybe++;
           default: ;
         endcase
+        if (entries[index].presence(now) == 0 && entries[index].reserved(now, frozen) != 0) held++;
       end
     end
+    reserved_in_set = held;
   endfunction
 
+  // Freed series leave the list once their entry is no longer reserved.
   function void prune(longint now);
     for (int index = entries.size() - 1; index >= 0; index--) begin
-      if (entries[index].presence(now) == 0) begin
-        if (now >= entries[index].expire_max) entries[index].timed_out = 1'b1;
-        entries.delete(index);
-      end
+      if (now >= entries[index].expire_max) entries[index].timed_out = 1'b1;
+      if (entries[index].occupancy(now, frozen) == 0) entries.delete(index);
     end
   endfunction
 
@@ -270,7 +320,8 @@ class cal_model_frag;
     prune(now);
     found = -1;
     foreach (entries[index]) begin
-      if (entries[index].key == parse.frag.series && entries[index].scope == parse.frag.vni) begin
+      if (entries[index].key == parse.frag.series && entries[index].scope == parse.frag.vni &&
+          entries[index].presence(now) != 0) begin
         found = index;
       end
     end
@@ -280,7 +331,7 @@ class cal_model_frag;
     if (found >= 0 && entries[found].presence(now) == 1) begin
       series = entries[found];
       // A completed series that may already be gone: an overlap if present, a new series if not
-      void'(series.range_check(start, stop, last, code));
+      void'(series.range_check(start, stop, last, parse.frag.is_first, code));
       if (series.complete() && !series.phantom && now + CAL_FRAG_D_OFFSET < series.expire_min &&
           code == EXC_FRAG_OVERLAP && parse.exception == EXC_NONE && !parse.frag.is_first) begin
         set_load(set, now, sure, maybe);
@@ -304,10 +355,13 @@ class cal_model_frag;
     if (found < 0) begin
       set_load(set, now, sure, maybe);
       if (sure >= int'(FRAG_WAYS)) begin
+        if (reserved_in_set != 0) reserved_full++;
+        if (frozen) frozen_used = now;
         route.kind = parse.exception == EXC_NONE ? FRAG_ROUTE_REFUSED : FRAG_ROUTE_NONE;
         route.exception = EXC_FRAG_SET_FULL;
         return route;
       end
+      if (frozen && reserved_in_set != 0) frozen_used = now;
       if (sure + maybe >= int'(FRAG_WAYS)) begin
         route.error = $sformatf("fragment handle %0d: set %0d may or may not be full", handle, set);
       end
@@ -320,7 +374,7 @@ class cal_model_frag;
     end
 
     // Ranges
-    route.error = {route.error, series.range_check(start, stop, last, code)};
+    route.error = {route.error, series.range_check(start, stop, last, parse.frag.is_first, code)};
     if (code == EXC_FRAG_OVERLAP && series.complete() && series.surely_parked() > 0) begin
       overlap_parked++;
     end
@@ -331,10 +385,16 @@ class cal_model_frag;
     end
     series.record(start, stop, last);
 
-    // First fragment
+    // First fragment. One with a parser code sets the series result at D and reserves nothing.
     if (parse.frag.is_first) begin
       series.first_seen  = 1'b1;
       series.first_cycle = now;
+      if (parse.exception == EXC_NONE) begin
+        series.carries_tag = 1'b1;
+      end else begin
+        series.first_done = now + CAL_FRAG_D_OFFSET;
+        series.writeback_min = series.first_done;
+      end
       firsts[handle] = series;
       route.kind = FRAG_ROUTE_FIRST;
       return route;
@@ -396,6 +456,8 @@ class cal_model_frag;
     // The write-back enters with the first fragment's result, after the result before it left
     if (firsts.exists(handle)) begin
       series = firsts[handle];
+      firsts.delete(handle);
+      if (!series.carries_tag) return "";
       series.first_done = now;
       series.writeback_min = series.first_cycle + CAL_FRAG_D_OFFSET;
       if (previous > series.writeback_min) series.writeback_min = previous;
@@ -422,9 +484,9 @@ class cal_model_frag;
     end
 
     // The series result, in acceptance order, only after the first fragment's result and only
-    // when the write-back can have come before the series surely expired
+    // when the write-back can have come before the series was surely freed
     result_allowed = series.first_seen && !series.phantom && series.first_done >= 0 &&
-        series.writeback_min < series.expire_max;
+        series.writeback_min < series.sweep_max;
     if (result_allowed && observed == series.result) begin
       if (series.waiting.size() != 0 && series.waiting[0] < item.order) begin
         return $sformatf("fragment handle %0d left before an earlier fragment of series %0d",
@@ -450,6 +512,12 @@ class cal_model_frag;
       timeouts_seen++;
       if (item.either) either_timeout++;
       if (now - item.accept_cycle > park_max) park_max = now - item.accept_cycle;
+      if (now - series.sweep_max > timeout_late_max) timeout_late_max = now - series.sweep_max;
+      if (sweep_checked && now > series.sweep_max + CAL_FRAG_TIMEOUT_RELEASE) begin
+        return $sformatf(
+            "fragment handle %0d of series %0d: FRAG_TIMEOUT %0d cycles after the sweep bound",
+            handle, series.serial, now - series.sweep_max);
+      end
       return "";
     end
 

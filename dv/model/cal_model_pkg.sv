@@ -15,7 +15,8 @@ package cal_model_pkg;
   // Counters whose events are seen at the ports, so the model follows them cycle by cycle
   localparam bit [NUM_COUNTERS-1:0] CAL_MODEL_PORT_COUNTERS =
       (NUM_COUNTERS'(1) << COUNT_HEADER) | (NUM_COUNTERS'(1) << COUNT_RESULT) |
-      (NUM_COUNTERS'(1) << COUNT_EXCEPTION) | (NUM_COUNTERS'(1) << COUNT_STALL);
+      (NUM_COUNTERS'(1) << COUNT_EXCEPTION) | (NUM_COUNTERS'(1) << COUNT_STALL) |
+      (NUM_COUNTERS'(1) << COUNT_FRAG_TIMEOUT);
 
   // TYPES
   typedef struct {
@@ -494,7 +495,7 @@ package cal_model_pkg;
       waiting = frag.waits.exists(int'(handle));
       message = frag.result(int'(handle), cal_exc_e'(exception), action, queue, exception_action,
                             now, timed_out);
-      if (timed_out) counts[COUNT_FRAG_TIMEOUT]++;
+      if (timed_out) port_event(COUNT_FRAG_TIMEOUT);
       if (waiting && message == "" && exception != EXC_NONE) port_event(COUNT_EXCEPTION);
       return message;
     endfunction

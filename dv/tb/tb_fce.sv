@@ -620,6 +620,9 @@ module tb_fce;
   `include "tests/cal_test_fill_slot.svh"
   `include "tests/cal_test_held_update.svh"
   `include "tests/cal_test_frag_merge.svh"
+  `include "tests/cal_test_frag_rules.svh"
+  `include "tests/cal_test_frag_stale.svh"
+  `include "tests/cal_test_frag_rate.svh"
   `include "tests/cal_test_reset_access.svh"
 
   initial begin
@@ -687,6 +690,9 @@ module tb_fce;
       "fill_slot": test_fill_slot();
       "held_update": test_held_update();
       "frag_merge_timeout": test_frag_merge_timeout();
+      "frag_rules": test_frag_rules();
+      "frag_stale_wb": test_frag_stale_wb();
+      "frag_rate": test_frag_rate();
       "reset_access": test_reset_access();
       default: $fatal(1, "unknown test %s", test_name);
     endcase

@@ -3,6 +3,7 @@ localparam int FragQuietWays = 2;  // series picked only into sets with room to 
 localparam int FragParkBudget = 56;  // fragments kept waiting, below the 64 park slots
 
 int frag_next_id = 1;
+bit frag_short = 1'b0;  // cut empty and short pieces as well
 
 // Sets of series chosen but perhaps not yet seen by the model, held until the given header
 int frag_claim_set[int];
@@ -62,14 +63,28 @@ function automatic longint frag_lifetime();
       2 * CAL_FRAG_EDGE_MARGIN;
 endfunction
 
+// One piece with exactly the given payload. A piece shorter than the minimum frame is padded,
+// and its IP length is then set back so that the padding is not payload.
+function automatic cal_bytes_t frag_piece(input cal_frame_t frame, input bit inner,
+                                          input int offset, input int payload, input bit more);
+  cal_frame_t       piece;
+  cal_frame_level_t level;
+  cal_bytes_t       bytes;
+  int               start;
+  piece = fragment_frame(frame, inner, offset, payload, more);
+  bytes = build(piece);
+  if (bytes.size() > piece.frame_len) begin
+    level = inner ? piece.inner : piece.outer;
+    start = fragment_l3_start(piece, inner);
+    if (level.l3 == FRAME_L3_IPV4) set16(bytes, start + 2, 16'(ip_header_len(level) + payload));
+    else set16(bytes, start + 4, 16'(ip_header_len(level) - 40 + payload));
+  end
+  return bytes;
+endfunction
+
 function automatic cal_bytes_t frag_bytes(input frag_datagram_t datagram, input int piece);
-  return build(fragment_frame(
-      datagram.frame,
-      datagram.inner,
-      datagram.offsets[piece],
-      datagram.payloads[piece],
-      piece != datagram.offsets.size() - 1
-  ));
+  return frag_piece(datagram.frame, datagram.inner, datagram.offsets[piece],
+                    datagram.payloads[piece], piece != datagram.offsets.size() - 1);
 endfunction
 
 function automatic cal_frag_info_t frag_info(input cal_frame_t frame, input bit inner,
@@ -102,7 +117,17 @@ function automatic int frag_place(inout cal_frame_t frame, input bit inner, inpu
   end
 endfunction
 
-// Splits a datagram into pieces of 48 to 160 bytes; the last one need not be a multiple of 8.
+// Length of a short piece in 8-byte units: empty, below the 48 bytes of a full piece, or full.
+function automatic int frag_short_units();
+  int draw;
+  draw = $urandom_range(99);
+  if (draw < 25) return 0;
+  if (draw < 60) return $urandom_range(5, 1);
+  return $urandom_range(20, 6);
+endfunction
+
+// Splits a datagram into pieces of 48 to 160 bytes, or with frag_short of 0 to 160 bytes.
+// The last one need not be a multiple of 8.
 function automatic frag_datagram_t frag_split(input cal_frame_t frame, input bit inner,
                                               input int port, input int pieces);
   frag_datagram_t datagram;
@@ -115,7 +140,8 @@ function automatic frag_datagram_t frag_split(input cal_frame_t frame, input bit
   offset = 0;
   for (int piece = 0; piece < pieces; piece++) begin
     int payload;
-    payload = piece == pieces - 1 ? $urandom_range(160, 48) : 8 * $urandom_range(20, 6);
+    if (frag_short) payload = piece == pieces - 1 ? $urandom_range(47, 0) : 8 * frag_short_units();
+    else payload = piece == pieces - 1 ? $urandom_range(160, 48) : 8 * $urandom_range(20, 6);
     datagram.offsets.push_back(offset);
     datagram.payloads.push_back(payload);
     offset += payload / 8;
@@ -219,6 +245,19 @@ task automatic frag_batch_send(input int max_gap);
   frag_batch_stream.delete();
 endtask
 
+// With short pieces an overlapping piece lies inside a sent piece of 16 bytes or more, so that
+// it never spans an empty range alone. Without such a piece the last choice stands.
+function automatic void frag_overlap_target(input frag_datagram_t datagram, input int order[$],
+                                           inout int position, inout int piece);
+  for (int candidate = 0; candidate < order.size() - 1; candidate++) begin
+    if (datagram.payloads[order[candidate]] >= 16) begin
+      position = candidate;
+      piece = order[candidate];
+      return;
+    end
+  end
+endfunction
+
 task automatic test_frag_series();
   cal_frame_t     flows[$];
   frag_datagram_t late [$];
@@ -226,6 +265,7 @@ task automatic test_frag_series();
   int             sent;
   int             kinds[5];
   if (!$value$plusargs("batches=%d", batches)) batches = 24;
+  frag_short = $test$plusargs("short_pieces");
   frag_setup(15, 200);
   for (int index = 0; index < 48; index++) flows.push_back(random_frame(50, 60));
   frag_rules(flows, 48);
@@ -274,8 +314,11 @@ task automatic test_frag_series();
         cal_bytes_t bytes;
         position = $urandom_range(order.size() - 2);
         piece = order[position];
+        if (frag_short && kind == FRAG_KIND_OVERLAP) frag_overlap_target(datagram, order, position, piece);
         if (kind == FRAG_KIND_DUPLICATE) begin
           bytes = frag_bytes(datagram, piece);
+        end else if (frag_short) begin
+          bytes = frag_piece(datagram.frame, 1'b0, datagram.offsets[piece] + 1, 8, 1'b1);
         end else begin
           bytes = build(fragment_frame(datagram.frame, 1'b0, datagram.offsets[piece] + 1, 48, 1'b1));
         end
