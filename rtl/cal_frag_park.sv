@@ -2,7 +2,11 @@
 module cal_frag_park
   import cal_pkg::*;
   import cal_frag_pkg::*;
-(
+#(
+    parameter  int unsigned Sets       = FRAG_SETS,
+    localparam int unsigned Entries    = Sets * FRAG_WAYS,
+    localparam int unsigned IndexWidth = $clog2(Entries)
+) (
     input logic clk,
     input logic rst_n,
     input logic [ACTION_WIDTH-1:0] cfg_exception_action,
@@ -23,7 +27,7 @@ module cal_frag_park
     input logic [FRAG_WAYS-1:0] sweep_timeout_ways,
     input logic flush,
     // release
-    input logic [FRAG_ENTRIES-1:0] table_result_known,
+    input logic [Entries-1:0] table_result_known,
     input logic release_port_free,  // the result RAM is free this cycle
     output logic park_release_wants,  // a slot waits for the result RAM
     output logic park_result_read,
@@ -38,7 +42,6 @@ module cal_frag_park
     // entry whose live slots are asked for, outside D
     input logic [FRAG_INDEX_WIDTH-1:0] query_entry,
     output logic park_query_parked,
-    output logic park_event_timeout,
     output logic park_empty
 );
 
@@ -136,7 +139,7 @@ module cal_frag_park
   always_comb begin
     for (int unsigned slot = 0; slot < FRAG_PARK_SLOTS; slot++) begin
       candidate[slot] = slot_q[slot].valid && slot_q[slot].head && !slot_q[slot].picked
-          && (slot_q[slot].dead || table_result_known[entry_q[slot]]);
+          && (slot_q[slot].dead || table_result_known[entry_q[slot][IndexWidth-1:0]]);
     end
   end
 
@@ -339,7 +342,6 @@ module cal_frag_park
 
   assign frag_arb_release_valid = out_count_q != '0;
   assign frag_arb_release_result = out_q[0].result;
-  assign park_event_timeout = out_fire && out_q[0].timeout;
 
   // The series may be freed when its last live slot leaves, unless D parks behind it now
   assign park_last_left = out_fire && !slot_q[fire_slot].dead && !slot_q[fire_slot].has_next
