@@ -258,6 +258,20 @@ function automatic void frag_overlap_target(input frag_datagram_t datagram, inpu
   end
 endfunction
 
+// With short pieces a non-empty piece goes last. A datagram can then complete only with its last
+// piece sent, and no empty piece finds a series that may already have been freed.
+function automatic void frag_last_full(input frag_datagram_t datagram, inout int order[$]);
+  for (int position = order.size() - 1; position >= 0; position--) begin
+    if (datagram.payloads[order[position]] != 0) begin
+      int piece;
+      piece = order[position];
+      order.delete(position);
+      order.push_back(piece);
+      return;
+    end
+  end
+endfunction
+
 task automatic test_frag_series();
   cal_frame_t     flows[$];
   frag_datagram_t late [$];
@@ -303,6 +317,7 @@ task automatic test_frag_series();
         end
         late.push_back(datagram);
       end
+      if (frag_short) frag_last_full(datagram, order);
       stream_start = frag_batch_bytes.size();
       foreach (order[position]) frag_batch_add(frag_bytes(datagram, order[position]), 0, index);
       stream_end = frag_batch_bytes.size();
