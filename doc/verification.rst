@@ -362,7 +362,7 @@ Every test runs ``tb_fce`` with a fixed seed from ``dv/tests.list``, from random
      - Six series in one set, of which the fifth and sixth (a first fragment) get ``FRAG_SET_FULL``. Eight disjoint ranges, a ninth refused with ``FRAG_RANGE_FULL``, an adjacent and a bridging piece that merge, the ninth then taken, and a distant last piece refused. 64 parked pieces, then a piece of a new series and one of a known series refused with ``FRAG_PARK_FULL``. All 68 fragments left parked without a first fragment time out.
      - ``frag_timeouts``
    * - ``frag_series_short_seed3``, ``4``
-     - As ``frag_series``, with pieces cut from 0 to 160 bytes: a quarter of the pieces before the last are empty, a third are 8 to 40 bytes, and the last is 0 to 47 bytes. Empty pieces repeat held empty ranges, an empty piece at offset 0 makes a second first fragment, and pieces shorter than the minimum frame carry padding after their IP length.
+     - As ``frag_series``, with pieces cut from 0 to 160 bytes: a quarter of the pieces before the last are empty, a third are 8 to 40 bytes, and the last is 0 to 47 bytes. Empty pieces repeat held empty ranges, an empty piece at offset 0 makes a second first fragment, and pieces shorter than the minimum frame carry padding after their IP length. A non-empty piece of each datagram is sent last, so that no piece arrives at a complete series that may already have been freed.
      - ``frag_kinds``, ``frag_timeouts``
    * - ``frag_rules``
      - Directed cases in two rounds, with ``res_ready`` high always and half the cycles. A second first fragment, empty after a full one and full after an empty one, gets ``FRAG_OVERLAP``, and the pieces carry the first one's result. A first fragment with ``TRUNCATED`` after a clean one, and one that overlaps a recorded piece, keep their code and record nothing, so the clean first fragment after the second is taken. A coded first fragment sets the series result, and a clean one after it gets ``FRAG_OVERLAP``. A last fragment, full or empty, that ends below a recorded range gets ``FRAG_OVERLAP`` and the real last piece is taken. An empty piece held alone is refused when repeated and taken once a piece touches it. Then the parked pieces of three series without a first fragment must time out within 256 cycles of the sweep bound, and ``FRAG_TIMEOUT`` is read every few cycles while 20 timed-out pieces leave at 30% ``res_ready``. The test checks that the model predicts the outcome each case needs.
