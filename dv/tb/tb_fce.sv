@@ -1,4 +1,17 @@
 // Top-level testbench of the flow classification engine.
+// A test file becomes a class that extends the class of the files it uses.
+`define CAL_TESTS(name, base, file) \
+  class name extends base; \
+    `include file \
+  endclass
+
+`define CAL_RUN(tests_class, test_task) \
+  begin \
+    tests_class tests; \
+    tests = new(); \
+    tests.test_task(); \
+  end
+
 module tb_fce;
   import cal_pkg::*;
   import cal_model_pkg::*;
@@ -602,25 +615,30 @@ module tb_fce;
   endtask
 
   // TESTS
-  `include "tests/cal_test_common.svh"
-  `include "tests/cal_test_line_rate.svh"
-  `include "tests/cal_test_zipf_order.svh"
-  `include "tests/cal_test_zipf_capacity.svh"
-  `include "tests/cal_test_set_conflict.svh"
-  `include "tests/cal_test_profiles.svh"
-  `include "tests/cal_test_malformed.svh"
-  `include "tests/cal_test_capacity.svh"
-  `include "tests/cal_test_reset.svh"
-  `include "tests/cal_test_rule_update.svh"
-  `include "tests/cal_test_cases.svh"
-  `include "tests/cal_test_coherence.svh"
-  `include "tests/cal_test_counters.svh"
-  `include "tests/cal_test_frag.svh"
-  `include "tests/cal_test_store_full.svh"
-  `include "tests/cal_test_fill_slot.svh"
-  `include "tests/cal_test_held_update.svh"
-  `include "tests/cal_test_frag_merge.svh"
-  `include "tests/cal_test_reset_access.svh"
+  // Every test file is compiled as a class of its own, so that Verilator and the C++ compiler
+  // handle each file on its own instead of one process that holds every test.
+  class cal_tests_common;
+    `include "tests/cal_test_common.svh"
+  endclass
+
+  `CAL_TESTS(cal_tests_line_rate, cal_tests_common, "tests/cal_test_line_rate.svh")
+  `CAL_TESTS(cal_tests_zipf_order, cal_tests_common, "tests/cal_test_zipf_order.svh")
+  `CAL_TESTS(cal_tests_zipf_capacity, cal_tests_common, "tests/cal_test_zipf_capacity.svh")
+  `CAL_TESTS(cal_tests_set_conflict, cal_tests_common, "tests/cal_test_set_conflict.svh")
+  `CAL_TESTS(cal_tests_profiles, cal_tests_common, "tests/cal_test_profiles.svh")
+  `CAL_TESTS(cal_tests_malformed, cal_tests_common, "tests/cal_test_malformed.svh")
+  `CAL_TESTS(cal_tests_capacity, cal_tests_common, "tests/cal_test_capacity.svh")
+  `CAL_TESTS(cal_tests_reset, cal_tests_common, "tests/cal_test_reset.svh")
+  `CAL_TESTS(cal_tests_rule_update, cal_tests_common, "tests/cal_test_rule_update.svh")
+  `CAL_TESTS(cal_tests_cases, cal_tests_common, "tests/cal_test_cases.svh")
+  `CAL_TESTS(cal_tests_coherence, cal_tests_common, "tests/cal_test_coherence.svh")
+  `CAL_TESTS(cal_tests_counters, cal_tests_common, "tests/cal_test_counters.svh")
+  `CAL_TESTS(cal_tests_frag, cal_tests_zipf_order, "tests/cal_test_frag.svh")
+  `CAL_TESTS(cal_tests_store_full, cal_tests_common, "tests/cal_test_store_full.svh")
+  `CAL_TESTS(cal_tests_fill_slot, cal_tests_common, "tests/cal_test_fill_slot.svh")
+  `CAL_TESTS(cal_tests_held_update, cal_tests_capacity, "tests/cal_test_held_update.svh")
+  `CAL_TESTS(cal_tests_frag_merge, cal_tests_frag, "tests/cal_test_frag_merge.svh")
+  `CAL_TESTS(cal_tests_reset_access, cal_tests_reset, "tests/cal_test_reset_access.svh")
 
   initial begin
     int seed;
@@ -648,46 +666,46 @@ module tb_fce;
     reset_scoreboard(0);
     apply_reset(8);
     case (test_name)
-      "line_rate": test_line_rate();
-      "zipf_order": test_zipf_order();
-      "zipf_capacity": test_zipf_capacity();
-      "set_conflict": test_set_conflict();
-      "profiles": test_profiles();
-      "malformed": test_malformed();
-      "capacity": test_capacity();
-      "reset": test_reset();
-      "rule_update": test_rule_update();
-      "rule_update_hitless": test_rule_update_hitless();
-      "cases": test_cases();
-      "coh_insert_burst_reown": test_coh_insert_burst_reown();
-      "coh_delete_takeover_order": test_coh_delete_takeover_order();
-      "coh_takeover_same_cycle": test_coh_takeover_same_cycle();
-      "coh_fill_before_install": test_coh_fill_before_install();
-      "coh_tracker_full_wait": test_coh_tracker_full_wait();
-      "coh_commit_waits_prefill": test_coh_commit_waits_prefill();
-      "coh_write_waits_preheader": test_coh_write_waits_preheader();
-      "coh_back_to_back_miss": test_coh_back_to_back_miss();
-      "coh_drained_owner_race": test_coh_drained_owner_race();
-      "coh_update_stale_fill": test_coh_update_stale_fill();
-      "coh_update_index_reuse": test_coh_update_index_reuse();
-      "counters_access": test_counters_access();
-      "counters_carry": test_counters_carry();
-      "counters_write_event": test_counters_write_event();
-      "counters_clear_event": test_counters_clear_event();
-      "frag_series": test_frag_series();
-      "frag_miss_timeout": test_frag_miss_timeout();
-      "frag_dense": test_frag_dense();
-      "frag_zipf": test_frag_zipf();
-      "frag_tunnel": test_frag_tunnel();
-      "frag_order": test_frag_order();
-      "frag_behind": test_frag_behind();
-      "frag_exception": test_frag_exception();
-      "frag_limits": test_frag_limits();
-      "store_full": test_store_full();
-      "fill_slot": test_fill_slot();
-      "held_update": test_held_update();
-      "frag_merge_timeout": test_frag_merge_timeout();
-      "reset_access": test_reset_access();
+      "line_rate": `CAL_RUN(cal_tests_line_rate, test_line_rate)
+      "zipf_order": `CAL_RUN(cal_tests_zipf_order, test_zipf_order)
+      "zipf_capacity": `CAL_RUN(cal_tests_zipf_capacity, test_zipf_capacity)
+      "set_conflict": `CAL_RUN(cal_tests_set_conflict, test_set_conflict)
+      "profiles": `CAL_RUN(cal_tests_profiles, test_profiles)
+      "malformed": `CAL_RUN(cal_tests_malformed, test_malformed)
+      "capacity": `CAL_RUN(cal_tests_capacity, test_capacity)
+      "reset": `CAL_RUN(cal_tests_reset, test_reset)
+      "rule_update": `CAL_RUN(cal_tests_rule_update, test_rule_update)
+      "rule_update_hitless": `CAL_RUN(cal_tests_rule_update, test_rule_update_hitless)
+      "cases": `CAL_RUN(cal_tests_cases, test_cases)
+      "coh_insert_burst_reown": `CAL_RUN(cal_tests_coherence, test_coh_insert_burst_reown)
+      "coh_delete_takeover_order": `CAL_RUN(cal_tests_coherence, test_coh_delete_takeover_order)
+      "coh_takeover_same_cycle": `CAL_RUN(cal_tests_coherence, test_coh_takeover_same_cycle)
+      "coh_fill_before_install": `CAL_RUN(cal_tests_coherence, test_coh_fill_before_install)
+      "coh_tracker_full_wait": `CAL_RUN(cal_tests_coherence, test_coh_tracker_full_wait)
+      "coh_commit_waits_prefill": `CAL_RUN(cal_tests_coherence, test_coh_commit_waits_prefill)
+      "coh_write_waits_preheader": `CAL_RUN(cal_tests_coherence, test_coh_write_waits_preheader)
+      "coh_back_to_back_miss": `CAL_RUN(cal_tests_coherence, test_coh_back_to_back_miss)
+      "coh_drained_owner_race": `CAL_RUN(cal_tests_coherence, test_coh_drained_owner_race)
+      "coh_update_stale_fill": `CAL_RUN(cal_tests_coherence, test_coh_update_stale_fill)
+      "coh_update_index_reuse": `CAL_RUN(cal_tests_coherence, test_coh_update_index_reuse)
+      "counters_access": `CAL_RUN(cal_tests_counters, test_counters_access)
+      "counters_carry": `CAL_RUN(cal_tests_counters, test_counters_carry)
+      "counters_write_event": `CAL_RUN(cal_tests_counters, test_counters_write_event)
+      "counters_clear_event": `CAL_RUN(cal_tests_counters, test_counters_clear_event)
+      "frag_series": `CAL_RUN(cal_tests_frag, test_frag_series)
+      "frag_miss_timeout": `CAL_RUN(cal_tests_frag, test_frag_miss_timeout)
+      "frag_dense": `CAL_RUN(cal_tests_frag, test_frag_dense)
+      "frag_zipf": `CAL_RUN(cal_tests_frag, test_frag_zipf)
+      "frag_tunnel": `CAL_RUN(cal_tests_frag, test_frag_tunnel)
+      "frag_order": `CAL_RUN(cal_tests_frag, test_frag_order)
+      "frag_behind": `CAL_RUN(cal_tests_frag, test_frag_behind)
+      "frag_exception": `CAL_RUN(cal_tests_frag, test_frag_exception)
+      "frag_limits": `CAL_RUN(cal_tests_frag, test_frag_limits)
+      "store_full": `CAL_RUN(cal_tests_store_full, test_store_full)
+      "fill_slot": `CAL_RUN(cal_tests_fill_slot, test_fill_slot)
+      "held_update": `CAL_RUN(cal_tests_held_update, test_held_update)
+      "frag_merge_timeout": `CAL_RUN(cal_tests_frag_merge, test_frag_merge_timeout)
+      "reset_access": `CAL_RUN(cal_tests_reset_access, test_reset_access)
       default: $fatal(1, "unknown test %s", test_name);
     endcase
     finish_test();
