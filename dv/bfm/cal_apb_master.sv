@@ -77,7 +77,8 @@ module cal_apb_master
         penable = 1'b0;
         pwrite = request.write;
         paddr = request.addr;
-        pwdata = request.write ? request.data : APB_DATA_WIDTH'($urandom());
+        if (request.write) pwdata = request.data;
+        else pwdata = APB_DATA_WIDTH'($urandom());
         pstrb = request.write ? request.strb : 4'b0000;
         pprot = 3'($urandom());
         @(negedge clk);

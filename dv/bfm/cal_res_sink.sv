@@ -27,8 +27,10 @@ module cal_res_sink (
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       res_ready <= 1'b0;
+    end else if (hold) begin
+      res_ready <= 1'b0;
     end else begin
-      res_ready <= !hold && ($urandom_range(99) < ready_percent);
+      res_ready <= $urandom_range(99) < ready_percent;
     end
   end
 

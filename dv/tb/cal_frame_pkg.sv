@@ -231,7 +231,8 @@ package cal_frame_pkg;
     /* verilator no_inline_task */
     logic [HDR_WIDTH-1:0] data;
     for (int index = 0; index < HDR_BYTES; index++) begin
-      data[8*index+:8] = index < bytes.size() ? bytes[index] : 8'($urandom());
+      if (index < bytes.size()) data[8*index+:8] = bytes[index];
+      else data[8*index+:8] = 8'($urandom());
     end
     return data;
   endfunction
@@ -246,8 +247,11 @@ package cal_frame_pkg;
   function automatic cal_frame_level_t random_level(input int ipv6_percent, input int tcp_percent);
     /* verilator no_inline_task */
     cal_frame_level_t level;
+    bit               ipv6;
+    bit               tcp;
     level = default_level();
-    level.l3 = ($urandom_range(99) < ipv6_percent) ? FRAME_L3_IPV6 : FRAME_L3_IPV4;
+    ipv6 = $urandom_range(99) < ipv6_percent;
+    level.l3 = ipv6 ? FRAME_L3_IPV6 : FRAME_L3_IPV4;
     if (level.l3 == FRAME_L3_IPV4) begin
       level.src_addr = {96'd0, 8'd10, 24'($urandom())};
       level.dst_addr = {96'd0, 8'd192, 24'($urandom())};
@@ -255,7 +259,8 @@ package cal_frame_pkg;
       level.src_addr = {32'h2001_0db8, $urandom(), $urandom(), $urandom()};
       level.dst_addr = {32'hfd00_0000, $urandom(), $urandom(), $urandom()};
     end
-    level.protocol = ($urandom_range(99) < tcp_percent) ? 8'd6 : 8'd17;
+    tcp = $urandom_range(99) < tcp_percent;
+    level.protocol = tcp ? 8'd6 : 8'd17;
     level.src_port = 16'($urandom_range(65535, 1024));
     level.dst_port = 16'($urandom_range(1023, 1));
     return level;

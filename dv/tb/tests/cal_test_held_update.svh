@@ -46,6 +46,7 @@ task automatic test_held_update();
     cal_rule_ref_t best;
     int            position;
     int            group;
+    int            priority_level;
     int            waited;
 
     // Every flow cached again, so that the held header is a hit
@@ -80,10 +81,12 @@ task automatic test_held_update();
       rule_command(CMD_DELETE, 1'b0, error);
     end else begin
       position = $urandom_range(free.size() - 1);
-      value = round % 3 == 0 ? key : key_of(build(random_frame(30, 50)), 0);
+      if (round % 3 == 0) value = key;
+      else value = key_of(build(random_frame(30, 50)), 0);
       do group = $urandom_range(7); while (model_duplicate(group, value));
-      stage_rule(free[position], group, round % 3 == 0 ? 65535 : $urandom_range(65535),
-                 16'h7800 + free[position], value);
+      if (round % 3 == 0) priority_level = 65535;
+      else priority_level = $urandom_range(65535);
+      stage_rule(free[position], group, priority_level, 16'h7800 + free[position], value);
       rule_command(CMD_INSERT, 1'b0, error);
     end
     check(!error, $sformatf("round %0d: command refused", round));

@@ -7,7 +7,8 @@ function automatic cal_frame_t profile_frame();
   kind  = $urandom_range(9);
   if (kind < 3) begin
     frame.tunnel = TUNNEL_VXLAN;
-    frame.vxlan_port = $urandom_range(1) ? 16'd4789 : 16'd8472;
+    if ($urandom_range(1) != 0) frame.vxlan_port = 16'd4789;
+    else frame.vxlan_port = 16'd8472;
     frame.vni = 24'($urandom());
     frame.inner = random_level(40, 50);
   end else if (kind < 5) begin
@@ -27,8 +28,12 @@ endfunction
 task automatic port_churn(input int writes, input int spacing);
   for (int write = 0; write < writes; write++) begin
     wait_cycles($urandom_range(spacing));
-    if (write % 10 == 9) reg_set(REG_VXLAN_PORT, $urandom_range(1) ? 32'd4789 : 32'd8472);
-    else set_port($urandom_range(NUM_PORTS - 1), cal_profile_e'($urandom_range(3)), 5'($urandom()));
+    if (write % 10 == 9) begin
+      if ($urandom_range(1) != 0) reg_set(REG_VXLAN_PORT, 32'd4789);
+      else reg_set(REG_VXLAN_PORT, 32'd8472);
+    end else begin
+      set_port($urandom_range(NUM_PORTS - 1), cal_profile_e'($urandom_range(3)), 5'($urandom()));
+    end
   end
 endtask
 
@@ -73,8 +78,14 @@ task automatic test_profiles();
     port_churn(200, 40);
     begin
       for (int packet = 0; packet < 6000; packet++) begin
-        send_frame(frames[$urandom_range(frames.size()-1)], $urandom_range(NUM_PORTS - 1),
-                   $urandom_range(3) == 0 ? $urandom_range(4) : 0);
+        int frame_index;
+        int port;
+        int gap;
+        frame_index = $urandom_range(frames.size() - 1);
+        port = $urandom_range(NUM_PORTS - 1);
+        gap = 0;
+        if ($urandom_range(3) == 0) gap = $urandom_range(4);
+        send_frame(frames[frame_index], port, gap);
       end
     end
   join

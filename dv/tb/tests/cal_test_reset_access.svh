@@ -40,7 +40,8 @@ task automatic reset_first_access_round(input cal_frame_t frames[$], input reset
     fork
       traffic_burst(frames, 400);
     join_none
-    wait_cycles(reset_case == RESET_UPDATE ? 20 + $urandom_range(40) : 150 + $urandom_range(100));
+    if (reset_case == RESET_UPDATE) wait_cycles(20 + $urandom_range(40));
+    else wait_cycles(150 + $urandom_range(100));
   end
   while (u_apb.busy) @(posedge clk);
   #($urandom_range(2 * ClockHalf - 1));

@@ -6,7 +6,10 @@ int update_free[$];
 // One random insert or delete; inserts follow traffic keys so that they change results.
 task automatic random_update(input bit wait_commit);
   bit error;
-  if (update_free.size() == 0 || (update_used.size() > 64 && $urandom_range(1) == 0)) begin
+  bit delete_rule;
+  delete_rule = update_free.size() == 0;
+  if (!delete_rule && update_used.size() > 64) delete_rule = $urandom_range(1) == 0;
+  if (delete_rule) begin
     int position;
     position = $urandom_range(update_used.size() - 1);
     reg_set(REG_RULE_INFO, {20'd0, 12'(update_used[position])});

@@ -65,8 +65,10 @@ task automatic test_set_conflict();
     start_engine();
     clear_counters();
     for (int packet = 0; packet < 400; packet++) begin
-      send_frame($urandom_range(1) ? crowd[$urandom_range(crowd.size()-1
-                 )] : pending_set[$urandom_range(pending_set.size()-1)], 0, $urandom_range(1));
+      cal_frame_t frame;
+      if ($urandom_range(1) != 0) frame = crowd[$urandom_range(crowd.size() - 1)];
+      else frame = pending_set[$urandom_range(pending_set.size() - 1)];
+      send_frame(frame, 0, $urandom_range(1));
     end
     drain();
     wait_empty();

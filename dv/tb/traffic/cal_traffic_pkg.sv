@@ -94,15 +94,23 @@ package cal_traffic_pkg;
       real stay;
       stay  = 1.0 - 1.0 / mean;
       count = 1;
-      while (uniform() < stay && count < 100000) count++;
+      forever begin
+        real draw;
+        draw = uniform();
+        if (draw >= stay || count >= 100000) break;
+        count++;
+      end
       return count;
     endfunction
 
     // 64-byte frame on a random outer 5-tuple
     function cal_frame_t frame(int ipv6_percent, int tcp_percent);
       cal_frame_t frame_value;
+      bit         ipv6;
+      bit         tcp;
       frame_value = default_frame();
-      frame_value.outer.l3 = below(100) < ipv6_percent ? FRAME_L3_IPV6 : FRAME_L3_IPV4;
+      ipv6 = below(100) < ipv6_percent;
+      frame_value.outer.l3 = ipv6 ? FRAME_L3_IPV6 : FRAME_L3_IPV4;
       if (frame_value.outer.l3 == FRAME_L3_IPV4) begin
         frame_value.outer.src_addr = {96'd0, 8'd10, 24'(next_word())};
         frame_value.outer.dst_addr = {96'd0, 8'd192, 24'(next_word())};
@@ -110,7 +118,8 @@ package cal_traffic_pkg;
         frame_value.outer.src_addr = {32'h2001_0db8, next_word(), next_word(), next_word()};
         frame_value.outer.dst_addr = {32'hfd00_0000, next_word(), next_word(), next_word()};
       end
-      frame_value.outer.protocol = below(100) < tcp_percent ? 8'd6 : 8'd17;
+      tcp = below(100) < tcp_percent;
+      frame_value.outer.protocol = tcp ? 8'd6 : 8'd17;
       frame_value.outer.src_port = 16'(1024 + below(64512));
       frame_value.outer.dst_port = 16'(1 + below(1023));
       frame_value.frame_len = CAL_FRAME_MIN_LEN;

@@ -624,9 +624,8 @@ module tb_cache;
       end
 
       // Action RAM stand-in, data in the cycle after the read
-      search_arb_act_data <= cache_search_act_read_d ? action_of_index(
-          cache_search_act_index_d
-      ) : ACTION_WIDTH'($urandom());
+      if (cache_search_act_read_d) search_arb_act_data <= action_of_index(cache_search_act_index_d);
+      else search_arb_act_data <= ACTION_WIDTH'($urandom());
       if (search_cache_act_starve && cache_search_act_read_d) begin
         starve_run++;
         check(starve_run < 3, "action RAM starve ignored");
@@ -812,10 +811,11 @@ module tb_cache;
 
       // S7 register and the queue registers of the hash from S7 to S9
       if (!pipe_hold) begin
+        automatic bit offer = stim_q.size() != 0;
         hash_queue_s9 <= hash_queue_s8;
         hash_queue_s8 <= hash_queue_s7;
-        if (stim_q.size() != 0 && ($urandom() % 100) >= gap_percent
-            && !header_info[next_handle].outstanding) begin
+        if (offer) offer = ($urandom() % 100) >= gap_percent;
+        if (offer && !header_info[next_handle].outstanding) begin
           automatic stim_t stim = stim_q.pop_front();
           automatic logic [HANDLE_WIDTH-1:0] handle = HANDLE_WIDTH'(next_handle);
           next_handle                       = (next_handle + 1) % (1 << HANDLE_WIDTH);
@@ -912,9 +912,11 @@ module tb_cache;
     int unsigned last_flow = first_flow;
     int unsigned span = (flows == 0) ? flow_count - first_flow : flows;
     for (int unsigned count = 0; count < headers; count++) begin
-      int unsigned flow = ($urandom() % 100 < repeat_percent) ? last_flow
-          : first_flow + $urandom() % span;
-      send(flow, ($urandom() % 100 < 4) ? cal_exc_e'(1 + $urandom() % 5) : EXC_NONE);
+      int unsigned flow = last_flow;
+      cal_exc_e exception = EXC_NONE;
+      if ($urandom() % 100 >= repeat_percent) flow = first_flow + $urandom() % span;
+      if ($urandom() % 100 < 4) exception = cal_exc_e'(1 + $urandom() % 5);
+      send(flow, exception);
       last_flow = flow;
       if (stim_q.size() > 64) begin
         while (stim_q.size() > 16) @(posedge clk);
@@ -1017,7 +1019,9 @@ module tb_cache;
     for (int unsigned round = 0; round < 40; round++) begin
       int unsigned flow = $urandom() % 12;
       for (int unsigned count = 0; count < 20 + $urandom() % 40; count++) begin
-        send(($urandom() % 100 < 85) ? flow : $urandom() % 14);
+        int unsigned pick = flow;
+        if ($urandom() % 100 >= 85) pick = $urandom() % 14;
+        send(pick);
       end
       wait_sent();
     end

@@ -219,6 +219,7 @@ module tb_parser;
     logic [PORT_WIDTH-1:0] port;
     cal_cfg_t value;
     bit accepted;
+    bit idle;
 
     port = PORT_WIDTH'($urandom);
     accepted = 1'b0;
@@ -231,7 +232,9 @@ module tb_parser;
       value.port_cfg[port] = port_cfg;
       value.vxlan_port = vxlan_port;
       cfg = value;
-      if (pipe_hold || $urandom_range(0, 99) < 10) begin
+      idle = pipe_hold;
+      if (!idle) idle = $urandom_range(0, 99) < 10;
+      if (idle) begin
         idle_inputs();
         continue;
       end

@@ -346,6 +346,8 @@ module tb_search;
   int unsigned hit_read_percent;  // chance of a decision stage action RAM read per cycle
   int unsigned match_percent;  // requests built from a stored rule
   bit          traffic_on;
+  bit          request_now;
+  bit          hit_read_now;
   cal_key_t    sweep_keys                                                                [$];
   cal_key_t    focus_key;  // keys near this value, for the focus share of requests
   cal_key_t    focus_mask;
@@ -589,9 +591,12 @@ module tb_search;
 
       // Next cycle's request
       cache_search_req_valid_d <= 1'b0;
-      if (search_init_done && ((sweep_keys.size() != 0) || (traffic_on && ($urandom_range(
-              99
-          ) < request_percent)))) begin
+      request_now = 1'b0;
+      if (search_init_done) begin
+        if (sweep_keys.size() != 0) request_now = 1'b1;
+        else if (traffic_on) request_now = $urandom_range(99) < request_percent;
+      end
+      if (request_now) begin
         int unsigned free_entries[$];
         free_entries.delete();
         for (int unsigned entry = 0; entry < MISS_ENTRIES; entry++) begin
@@ -606,14 +611,22 @@ module tb_search;
             key = sweep_keys.pop_front();
           end else if ($urandom_range(99) < focus_percent) begin
             key = focus_key | (random_key() & ~focus_mask);
-          end else if ((deleted_keys.size() != 0) && ($urandom_range(99) < 10)) begin
-            int unsigned pick;
-            pick = $urandom_range(deleted_keys.size() - 1);
-            key  = deleted_keys[pick] | (random_key() & ~deleted_masks[pick]);
-          end else if ((used_list.size() != 0) && ($urandom_range(99) < match_percent)) begin
-            key = matching_key(used_list[$urandom_range(used_list.size()-1)]);
           end else begin
-            key = random_key();
+            bit near_deleted;
+            bit near_used;
+            near_deleted = 1'b0;
+            if (deleted_keys.size() != 0) near_deleted = $urandom_range(99) < 10;
+            near_used = 1'b0;
+            if (!near_deleted && used_list.size() != 0) near_used = $urandom_range(99) < match_percent;
+            if (near_deleted) begin
+              int unsigned pick;
+              pick = $urandom_range(deleted_keys.size() - 1);
+              key  = deleted_keys[pick] | (random_key() & ~deleted_masks[pick]);
+            end else if (near_used) begin
+              key = matching_key(used_list[$urandom_range(used_list.size()-1)]);
+            end else begin
+              key = random_key();
+            end
           end
           cache_search_req_valid_d <= 1'b1;
           cache_search_req_entry_d <= MISS_ID_WIDTH'(free_entries[$urandom_range(
@@ -635,9 +648,11 @@ module tb_search;
         if (starve_pending) begin
           free_countdown--;
         end
-        if (traffic_on && search_init_done && (used_list.size() != 0) && ($urandom_range(
-                99
-            ) < hit_read_percent)) begin
+        hit_read_now = 1'b0;
+        if (traffic_on && search_init_done && used_list.size() != 0) begin
+          hit_read_now = $urandom_range(99) < hit_read_percent;
+        end
+        if (hit_read_now) begin
           cache_search_act_read_d <= 1'b1;
           cache_search_act_index_d <= RULE_INDEX_WIDTH'(used_list[$urandom_range(
               used_list.size()-1
@@ -760,7 +775,10 @@ module tb_search;
       request_percent = 3;
       for (int unsigned step = 0; step < 150; step++) begin
         int unsigned index;
-        if ((used_list.size() > 300) && ($urandom_range(2) == 0)) begin
+        bit delete_now;
+        delete_now = 1'b0;
+        if (used_list.size() > 300) delete_now = $urandom_range(2) == 0;
+        if (delete_now) begin
           delete_rule(used_list[$urandom_range(used_list.size()-1)], status);
         end else begin
           index = $urandom_range(NUM_RULES - 1);
@@ -913,6 +931,7 @@ module tb_search;
   task automatic test_reset();
     cal_status_e status;
     cal_key_t old_keys[$];
+    int unsigned index;
     for (int unsigned group = 0; group < NUM_GROUPS; group++) begin
       set_mask(group, random_mask(3 * group));
     end
@@ -929,11 +948,11 @@ module tb_search;
     repeat (2000) @(posedge clk);
 
     @(posedge clk);
+    index = 0;
+    if (used_list.size() != NUM_RULES) index = $urandom_range(NUM_RULES - 1);
     regs_update_cmd <= rule_command(
         CMD_INSERT,
-        used_list.size() == NUM_RULES ? 0 : $urandom_range(
-            NUM_RULES - 1
-        ),
+        index,
         3,
         random_key(),
         7,
@@ -1087,7 +1106,10 @@ module tb_search;
     refused          = 0;
     // 32 rows hold 64 slots, so the later inserts need moves and some are refused
     for (int unsigned step = 0; step < 600; step++) begin
-      if ((used_list.size() > 56) && ($urandom_range(1) == 0)) begin
+      bit delete_now;
+      delete_now = 1'b0;
+      if (used_list.size() > 56) delete_now = $urandom_range(1) == 0;
+      if (delete_now) begin
         delete_rule(used_list[$urandom_range(used_list.size()-1)], status);
       end else begin
         command(rule_command(

@@ -630,9 +630,13 @@ module tb_tracker;
             candidates.push_back(entry);
           end
         end
-        pred_candidate_valid_q <= candidates.size() != 0 && ($urandom() % 100) < 60;
-        pred_candidate_q <= MISS_ID_WIDTH'(candidates.size() != 0 ?
-            candidates[$urandom() % candidates.size()] : 0);
+        if (candidates.size() != 0) begin
+          pred_candidate_valid_q <= ($urandom() % 100) < 60;
+          pred_candidate_q <= MISS_ID_WIDTH'(candidates[$urandom() % candidates.size()]);
+        end else begin
+          pred_candidate_valid_q <= 1'b0;
+          pred_candidate_q <= '0;
+        end
       end
 
       // Write-backs
@@ -658,7 +662,8 @@ module tb_tracker;
       wb_seen        = arb_frag_wb_valid;
       wb_tag_seen    = arb_frag_wb_tag;
       wb_result_seen = arb_frag_wb_result;
-      frag_arb_wb_ready <= (tag_percent == 0) || (($urandom() % 100) < wb_ready_percent);
+      if (tag_percent == 0) frag_arb_wb_ready <= 1'b1;
+      else frag_arb_wb_ready <= ($urandom() % 100) < wb_ready_percent;
 
       // Results
       if (res_valid && res_ready) begin
@@ -730,25 +735,25 @@ module tb_tracker;
       end
 
       // Action RAM stand-in, data valid only in the cycle after a read
-      search_arb_act_data <= cache_search_act_read_d ? action_of_index(
-          cache_search_act_index_d
-      ) : ACTION_WIDTH'($urandom());
+      if (cache_search_act_read_d) search_arb_act_data <= action_of_index(cache_search_act_index_d);
+      else search_arb_act_data <= ACTION_WIDTH'($urandom());
       search_cache_act_starve <= ($urandom() % 100) < starve_percent;
 
       // S7 register and the hash queue registers, all held by the pipeline hold
       if (!pipe_hold) begin
+        automatic bit offer = send_q.size() != 0;
         hash_queue_s9 <= hash_queue_s8;
         hash_queue_s8 <= hash_queue_s7;
-        if (send_q.size() != 0 && ($urandom() % 100) >= gap_percent
-            && !handle_busy[next_handle]) begin
+        if (offer) offer = ($urandom() % 100) >= gap_percent;
+        if (offer && !handle_busy[next_handle]) begin
           automatic stimulus_t stimulus = send_q.pop_front();
           automatic logic [HANDLE_WIDTH-1:0] handle = HANDLE_WIDTH'(next_handle);
           next_handle              = (next_handle + 1) % (1 << HANDLE_WIDTH);
           handle_busy[handle]      = 1'b1;
           handle_flow[handle]      = stimulus.flow;
           handle_exception[handle] = stimulus.exception;
-          handle_tagged[handle]    = (stimulus.exception == EXC_NONE)
-              && (($urandom() % 100) < tag_percent);
+          handle_tagged[handle]    = 1'b0;
+          if (stimulus.exception == EXC_NONE) handle_tagged[handle] = ($urandom() % 100) < tag_percent;
           in_flight++;
           if (stimulus.exception == EXC_NONE) begin
             flow_pending[stimulus.flow].push_back(handle);
@@ -895,6 +900,7 @@ module tb_tracker;
     for (int unsigned count = 0; count < headers; count++) begin
       automatic int unsigned roll = $urandom() % 100;
       automatic int unsigned flow;
+      automatic cal_exc_e exception;
       if (roll < 35) begin
         flow = previous;
       end else if (roll < 75) begin
@@ -902,7 +908,9 @@ module tb_tracker;
       end else begin
         flow = cold[$urandom()%cold.size()];
       end
-      send(flow, ($urandom() % 100 < 3) ? cal_exc_e'(1 + $urandom() % 5) : EXC_NONE);
+      exception = EXC_NONE;
+      if ($urandom() % 100 < 3) exception = cal_exc_e'(1 + $urandom() % 5);
+      send(flow, exception);
       previous = flow;
     end
     wait_idle();
@@ -938,7 +946,9 @@ module tb_tracker;
       flows.push_back(new_flow(CACHE_SET_WIDTH'(100 + count)));
     end
     for (int unsigned count = 0; count < 200; count++) begin
-      send(flows[($urandom()%100<80)?0 : 1+$urandom()%5]);
+      int unsigned pick = 0;
+      if ($urandom() % 100 >= 80) pick = 1 + $urandom() % 5;
+      send(flows[pick]);
     end
     wait_idle();
     check_drained("chains");
@@ -978,7 +988,9 @@ module tb_tracker;
     for (int unsigned round = 0; round < 60; round++) begin
       automatic int unsigned flow = flows[$urandom()%flows.size()];
       for (int unsigned count = 0; count < 10 + $urandom() % 30; count++) begin
-        send(($urandom() % 100 < 85) ? flow : flows[$urandom()%flows.size()]);
+        int unsigned pick = flow;
+        if ($urandom() % 100 >= 85) pick = flows[$urandom() % flows.size()];
+        send(pick);
       end
     end
     wait_idle();
