@@ -2,6 +2,7 @@
 +incdir+dv/model
 +incdir+dv/tb
 rtl/cal_pkg.sv
+rtl/cal_search_pkg.sv
 dv/gls/cal_gls_sram.sv
 dv/gls/cal_gls_regfile.sv
 dv/gls/cal_gls_macros.sv

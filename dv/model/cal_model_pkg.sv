@@ -131,6 +131,38 @@ package cal_model_pkg;
     end
   endfunction
 
+  // RULE STORE HASH
+  // One Toeplitz hash of the masked value and group with the store's fixed key. Row A is hash
+  // bits [31:21] and row B bits [20:10]. The input is padded with zero bits to whole bytes,
+  // which adds nothing to the hash.
+  localparam int unsigned CAL_MODEL_STORE_INPUT_WIDTH = cal_search_pkg::STORE_HASH_INPUT_WIDTH;
+  localparam int unsigned CAL_MODEL_STORE_INPUT_BYTES = (CAL_MODEL_STORE_INPUT_WIDTH + 7) / 8;
+  localparam int unsigned CAL_MODEL_STORE_KEY_WIDTH = cal_search_pkg::STORE_HASH_KEY_WIDTH;
+  localparam logic [CAL_MODEL_STORE_KEY_WIDTH-1:0] CAL_MODEL_STORE_KEY =
+      cal_search_pkg::STORE_HASH_KEY;
+  localparam int unsigned CAL_MODEL_ROW_A_LOW = HASH_WIDTH - STORE_ROW_WIDTH;
+  localparam int unsigned CAL_MODEL_ROW_B_LOW = CAL_MODEL_ROW_A_LOW - STORE_ROW_WIDTH;
+
+  function automatic logic [HASH_WIDTH-1:0] cal_model_store_hash(
+      input cal_key_t value, input logic [GROUP_WIDTH-1:0] group);
+    logic [CAL_MODEL_STORE_INPUT_BYTES*8-1:0] flat;
+    byte unsigned bytes[];
+    byte unsigned key_bytes[];
+    flat = '0;
+    flat[CAL_MODEL_STORE_INPUT_BYTES*8-1-:CAL_MODEL_STORE_INPUT_WIDTH] = {value, group};
+    bytes = new[CAL_MODEL_STORE_INPUT_BYTES];
+    foreach (bytes[index]) bytes[index] = flat[CAL_MODEL_STORE_INPUT_BYTES*8-1-8*index-:8];
+    key_bytes = new[CAL_MODEL_STORE_KEY_WIDTH / 8];
+    foreach (key_bytes[index]) begin
+      key_bytes[index] = CAL_MODEL_STORE_KEY[CAL_MODEL_STORE_KEY_WIDTH-1-8*index-:8];
+    end
+    return cal_toeplitz(bytes, key_bytes);
+  endfunction
+
+  function automatic int cal_model_store_row(input logic [HASH_WIDTH-1:0] hash, input int bank);
+    return int'(hash[(bank == 0 ? CAL_MODEL_ROW_A_LOW : CAL_MODEL_ROW_B_LOW)+:STORE_ROW_WIDTH]);
+  endfunction
+
   `include "cal_model_frag.svh"
 
   // REFERENCE MODEL
@@ -167,7 +199,18 @@ package cal_model_pkg;
     bit init_may_run;
     bit update_may_run;
     bit table_full_possible;  // set by a test that fills store rows on purpose
+    bit table_full_placed;  // set by a test that allows a refusal where the placement finds no slot
     int table_full_seen;
+
+    // Rule store placement
+    int store_slot[STORE_BANKS][STORE_ROWS][STORE_SLOTS];  // rule index, -1 when free
+    int store_bank[NUM_RULES];  // -1 when the rule has no slot
+    int store_row[NUM_RULES];
+    int store_last_moves;  // moves of the last insert, -1 when it found no slot
+    int store_moved_inserts;  // inserts that needed one or two moves
+    int store_moves;
+    int store_ties;  // inserts between two rows of equal occupancy
+    int store_unplaced;  // inserts accepted although the placement found no slot
 
     // Flow cache
     bit way_valid[CACHE_SETS][CACHE_WAYS];
@@ -235,7 +278,22 @@ package cal_model_pkg;
       init_may_run = 1'b1;
       update_may_run = 1'b0;
       table_full_possible = 1'b0;
+      table_full_placed = 1'b0;
       table_full_seen = 0;
+      for (int bank = 0; bank < STORE_BANKS; bank++) begin
+        for (int row = 0; row < STORE_ROWS; row++) begin
+          for (int slot = 0; slot < STORE_SLOTS; slot++) store_slot[bank][row][slot] = -1;
+        end
+      end
+      foreach (store_bank[index]) begin
+        store_bank[index] = -1;
+        store_row[index]  = 0;
+      end
+      store_last_moves = 0;
+      store_moved_inserts = 0;
+      store_moves = 0;
+      store_ties = 0;
+      store_unplaced = 0;
       clear_cache();
       foreach (counts[index]) begin
         counts[index] = 0;
@@ -345,6 +403,145 @@ package cal_model_pkg;
       endcase
     endfunction
 
+    // RULE STORE PLACEMENT
+    // A rule may sit in bank A at its row A or in bank B at its row B, two slots a row. An
+    // insert takes the emptier row. When both are full it moves residents to their other rows,
+    // at most two levels deep: node 0 is the new rule's row A and node 1 its row B, and the
+    // resident in slot s of node n has its other row in node 2n+2+s. The tie between two rows
+    // of equal occupancy and the order among several paths are free in the design, so the model
+    // takes bank A and the first path by level and node, and counts its ties. Tests that use
+    // the counts build their rows so that neither choice matters.
+    function int store_count(int bank, int row);
+      int count;
+      count = 0;
+      for (int slot = 0; slot < STORE_SLOTS; slot++) if (store_slot[bank][row][slot] >= 0) count++;
+      return count;
+    endfunction
+
+    function int store_other_row(int index, int bank);
+      return cal_model_store_row(cal_model_store_hash(rules[index].value, rules[index].group),
+                                 1 - bank);
+    endfunction
+
+    // Plans an insert: returns the number of moves, or -1 when no slot is found. Step 0 is the
+    // new rule, and step m moves the resident in (bank, row, slot) to the other bank.
+    function int store_plan(cal_key_t value, logic [GROUP_WIDTH-1:0] group, output int node_bank[],
+                            output int node_row[], output int path[$], output bit tie);
+      logic [HASH_WIDTH-1:0] hash;
+      int counts[2];
+      node_bank = new[cal_search_pkg::RELOC_NODES];
+      node_row = new[cal_search_pkg::RELOC_NODES];
+      path.delete();
+      tie = 1'b0;
+      hash = cal_model_store_hash(value, group);
+      for (int bank = 0; bank < STORE_BANKS; bank++) begin
+        node_bank[bank] = bank;
+        node_row[bank] = cal_model_store_row(hash, bank);
+        counts[bank] = store_count(bank, node_row[bank]);
+      end
+      if (counts[0] < STORE_SLOTS || counts[1] < STORE_SLOTS) begin
+        tie = counts[0] == counts[1];
+        path.push_back(counts[1] < counts[0] ? 1 : 0);
+        return 0;
+      end
+
+      // Both rows are full, so the first level of the tree is known
+      for (int node = 0; node < cal_search_pkg::RELOC_PARENTS; node++) begin
+        if (node >= 2 && node < cal_search_pkg::RELOC_LEVEL3_FIRST) begin
+          if (store_count(node_bank[node], node_row[node]) < STORE_SLOTS) begin
+            path.push_back((node - 2) / 2);
+            path.push_back(node);
+            return 1;
+          end
+        end
+        for (int slot = 0; slot < STORE_SLOTS; slot++) begin
+          int child;
+          child = 2 * node + 2 + slot;
+          node_bank[child] = 1 - node_bank[node];
+          node_row[child] = store_other_row(store_slot[node_bank[node]][node_row[node]][slot],
+                                            node_bank[node]);
+        end
+      end
+
+      // Every node of the first level is full as well
+      for (int node = cal_search_pkg::RELOC_LEVEL3_FIRST; node < cal_search_pkg::RELOC_NODES;
+           node++) begin
+        if (store_count(node_bank[node], node_row[node]) < STORE_SLOTS) begin
+          path.push_back(((node - 2) / 2 - 2) / 2);
+          path.push_back((node - 2) / 2);
+          path.push_back(node);
+          return 2;
+        end
+      end
+      return -1;
+    endfunction
+
+    function void store_put(int index, int bank, int row);
+      for (int slot = 0; slot < STORE_SLOTS; slot++) begin
+        if (store_slot[bank][row][slot] < 0) begin
+          store_slot[bank][row][slot] = index;
+          store_bank[index] = bank;
+          store_row[index] = row;
+          return;
+        end
+      end
+    endfunction
+
+    function void store_remove(int index);
+      if (store_bank[index] < 0) return;
+      for (int slot = 0; slot < STORE_SLOTS; slot++) begin
+        if (store_slot[store_bank[index]][store_row[index]][slot] == index) begin
+          store_slot[store_bank[index]][store_row[index]][slot] = -1;
+        end
+      end
+      store_bank[index] = -1;
+    endfunction
+
+    // Places a rule that is already in the rule list, moving residents farthest first. The path
+    // names nodes from the new rule's row outwards, and each move takes the resident in the slot
+    // of the parent node that leads to the child.
+    function void store_place(int index);
+      int node_bank[];
+      int node_row[];
+      int path[$];
+      bit tie;
+      int moves;
+      moves = store_plan(rules[index].value, rules[index].group, node_bank, node_row, path, tie);
+      store_last_moves = moves;
+      if (tie) store_ties++;
+      if (moves < 0) begin
+        store_unplaced++;
+        return;
+      end
+      if (moves == 0) begin
+        store_put(index, path[0], node_row[path[0]]);
+        return;
+      end
+      for (int step = moves; step > 0; step--) begin
+        int parent;
+        int child;
+        int resident;
+        parent = path[step-1];
+        child = path[step];
+        resident = store_slot[node_bank[parent]][node_row[parent]][(child-2)%2];
+        store_remove(resident);
+        store_put(resident, node_bank[child], node_row[child]);
+      end
+      store_put(index, node_bank[path[0]], node_row[path[0]]);
+      store_moved_inserts++;
+      store_moves += moves;
+    endfunction
+
+    // True when the staged insert finds no slot under the model's placement
+    function bit store_full_for_stage();
+      int node_bank[];
+      int node_row[];
+      int path[$];
+      bit tie;
+      return store_plan(staged_value() & group_mask[stage_group], stage_group, node_bank, node_row,
+                        path, tie) < 0;
+    endfunction
+
     // Applies a command at its update point. Cache entries made stale by it are dropped,
     // which is what the scrub leaves behind once the update has committed.
     function void apply_command(cal_cmd_e command);
@@ -359,6 +556,7 @@ package cal_model_pkg;
           rules[index].action = stage_action;
           used_list.push_back(index);
           group_rules[stage_group]++;
+          store_place(index);
           for (int set = 0; set < CACHE_SETS; set++) begin
             for (int way = 0; way < CACHE_WAYS; way++) begin
               if (way_valid[set][way] && rule_matches(index, way_key[set][way])) begin
@@ -371,6 +569,7 @@ package cal_model_pkg;
           int found[$];
           rules[index].used = 1'b0;
           group_rules[rules[index].group]--;
+          store_remove(index);
           found = used_list.find_first_index(item) with (item == index);
           if (found.size() != 0) used_list.delete(found[0]);
           for (int set = 0; set < CACHE_SETS; set++) begin
@@ -728,7 +927,7 @@ package cal_model_pkg;
       predicted = predict_command(cmd);
       busy_possible = init_may_run || update_may_run;
       if (observed_error && predicted == STATUS_OK && cmd == CMD_INSERT &&
-          table_full_possible) begin
+          (table_full_possible || (table_full_placed && store_full_for_stage()))) begin
         last_status = STATUS_TABLE_FULL;
         last_status_busy_allowed = busy_possible;
         table_full_seen++;

@@ -621,6 +621,7 @@ module tb_fce;
   `include "tests/cal_test_held_update.svh"
   `include "tests/cal_test_frag_merge.svh"
   `include "tests/cal_test_reset_access.svh"
+  `include "tests/cal_test_relocate.svh"
 
   initial begin
     int seed;
@@ -688,6 +689,7 @@ module tb_fce;
       "held_update": test_held_update();
       "frag_merge_timeout": test_frag_merge_timeout();
       "reset_access": test_reset_access();
+      "relocate": test_relocate();
       default: $fatal(1, "unknown test %s", test_name);
     endcase
     finish_test();
