@@ -73,7 +73,15 @@ Reads of these four counters are predicted exactly on every access, in both word
 
 After a reset in mid-traffic the synchronized reset may still hold the counters while ``hdr_valid`` is already high, so ``STALL`` is unknown to the model from a stall event before the first completed transfer until the next clear.
 
-A successful insert or delete is applied at its update point. The model then drops the cache entries that the scrub invalidates (an insert's matching keys, a deleted index), so counts stay exact when the engine is drained around each command. Command outcomes are predicted in the specification's order, except ``TABLE_FULL`` and ``BUSY``. ``TABLE_FULL`` is treated as a failure unless the test has set ``table_full_possible``, which only ``store_full`` does. The model then takes a refused insert as ``TABLE_FULL``, leaves the rule out and counts the refusal in ``table_full_seen``. ``BUSY`` is accepted only while the init sweep or an update may still be running.
+A successful insert or delete is applied at its update point. The model then drops the cache entries that the scrub invalidates (an insert's matching keys, a deleted index), so counts stay exact when the engine is drained around each command. Command outcomes are predicted in the specification's order, except ``TABLE_FULL`` and ``BUSY``. ``TABLE_FULL`` is treated as a failure unless the test has set ``table_full_possible``, which only ``store_full`` does, or ``table_full_placed`` and the model's placement below finds no slot for the insert, which only ``relocate`` does. The model then takes a refused insert as ``TABLE_FULL``, leaves the rule out and counts the refusal in ``table_full_seen``. ``BUSY`` is accepted only while the init sweep or an update may still be running.
+
+The model also places every inserted rule in a copy of the rule store, as ``doc/microarchitecture.rst`` describes it. The rows come from the Toeplitz hash of the masked value and group with the store's fixed key from ``cal_search_pkg``, row A from hash bits [31:21] and row B from bits [20:10]. An insert takes the emptier of its two rows. When both are full, the model looks for a resident that can move to its other row, first one level deep and then two, and writes the moves farthest first. A delete frees its rule's slot. The specification leaves three things open, so the model makes its own choice and the tests that rely on its placement build their rows so that the choice does not matter:
+
+* which row an insert takes when both hold the same number of rules (the model takes row A and counts these ties in ``store_ties``);
+* which path a full pair of rows takes when several exist (the model takes the first by depth and node);
+* that an insert takes the emptier row at all, which is the plan's rule but is not written in ``doc/interface.rst``.
+
+The model counts the inserts that needed a move (``store_moved_inserts``), the rules moved (``store_moves``) and the inserts that the engine accepted although the placement found no slot (``store_unplaced``). It does not check a placement of the engine, which is not visible at the ports.
 
 The model counts the headers that selected each RSS copy and have not yet returned their result. A shadow write refused with ``pslverr`` is an error when that count is zero. A write that is accepted while headers still use the copy shows up as a wrong queue, because expected queues are fixed at acceptance.
 
@@ -360,6 +368,9 @@ Every test runs ``tb_fce`` with a fixed seed from ``dv/tests.list``, from random
    * - ``store_full``
      - Six TCP flows whose keys, under a group mask of both IPv4 addresses and both ports, have equal 32-bit store hashes, so all six rules have the same two candidate rows. The test finds them from the null space of the store hash, which is linear, using the store's fixed key from ``cal_search_pkg``. Four inserts fill the rows and must succeed. The fifth and sixth, at top priority, must be refused with ``pslverr`` and ``RULE_STATUS`` 5, because every resident's other row is the same full row. A delete frees a slot and the fifth is then taken, and the sixth is refused again. Traffic on all six flows after each command shows that a refused rule was not stored (a low-priority rule matches every flow), and counters are exact.
      - ``rules_refused_full``
+   * - ``relocate``
+     - Five rounds on fresh rows of the store, with rules of two groups whose mask covers both IPv4 addresses and the destination port, under line-rate traffic of the rule flows with new and repeated source ports and ``res_ready`` high 90% of cycles. Each rule value is solved from the linear store hash so that its two rows are the ones the round wants. Four rules fill rows A1 and B1, whose residents can only move into each other. Then every insert meets a full row or rows of unequal occupancy, so where each rule lands does not depend on a tie. Insert X finds both its rows full and exactly one path, a move of one resident, and insert Y exactly one path of two moves. The three moved rules are then deleted, and three new rules take the freed slots. Every insert must succeed, every command status and every result must equal the model, and after each step one header of every flow with a new source port, so that it searches the store, must get its own rule's action, or the catch-all rule's once its rule is deleted. The model's move counts must equal the construction (2 inserts and 3 moves a round) and its ties the two inside the saturated rows.
+     - ``relocate_inserts_moved``, ``relocate_rules_moved``, ``relocate_found_checks``, ``update_cycles_max``
    * - ``fill_slot``
      - Eight rounds, alternating between the two cache banks. One miss is followed by 400 back-to-back hits whose sets all lie in the bank of the miss, with the missed flow again after every 100 headers. Every lookup takes that bank, so the fill has no free slot until it is forced. Results, one model miss per round, and HIT, MISS, FILL, EVICT and SEARCH after each round equal to the model, then the missed flow again as hits.
      - ``fill_slot_stalls_max``

@@ -31,11 +31,15 @@ function automatic cal_key_t relocate_key(input logic [RelocateBits-1:0] bits);
   return key;
 endfunction
 
+function automatic logic [RelocateSyndrome-1:0] relocate_rows(input int row_a, input int row_b);
+  return {STORE_ROW_WIDTH'(row_a), STORE_ROW_WIDTH'(row_b)};
+endfunction
+
 function automatic logic [RelocateSyndrome-1:0] relocate_syndrome(input cal_key_t value,
                                                                   input int group);
   logic [HASH_WIDTH-1:0] hash;
   hash = cal_model_store_hash(value, GROUP_WIDTH'(group));
-  return {11'(cal_model_store_row(hash, 0)), 11'(cal_model_store_row(hash, 1))};
+  return relocate_rows(cal_model_store_row(hash, 0), cal_model_store_row(hash, 1));
 endfunction
 
 // The store hash is linear, so the row bits of a value are the XOR of one column per set bit.
@@ -71,14 +75,14 @@ function automatic logic [RelocateBits-1:0] relocate_value(input int group, inpu
   logic [RelocateBits-1:0] bits;
   logic [RelocateSyndrome-1:0] error;
   bits = {16'($urandom()), $urandom(), $urandom()};
-  error = {11'(row_a), 11'(row_b)} ^ relocate_syndrome(relocate_key(bits), group);
+  error = relocate_rows(row_a, row_b) ^ relocate_syndrome(relocate_key(bits), group);
   for (int row = RelocateSyndrome - 1; row >= 0; row--) begin
     if (error[row] && relocate_basis_valid[row]) begin
       error ^= relocate_basis_vector[row];
       bits ^= relocate_basis_combination[row];
     end
   end
-  check(relocate_syndrome(relocate_key(bits), group) == {11'(row_a), 11'(row_b)}, $sformatf(
+  check(relocate_syndrome(relocate_key(bits), group) == relocate_rows(row_a, row_b), $sformatf(
         "no value of group %0d for rows %0d and %0d", group, row_a, row_b));
   return bits;
 endfunction
