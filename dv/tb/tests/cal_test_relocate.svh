@@ -167,7 +167,9 @@ task automatic relocate_traffic();
   packet = 0;
   while (relocate_traffic_on) begin
     cal_frame_t frame;
-    if (relocate_flows.size() == 0 || $urandom_range(9) == 0) begin
+    int draw;
+    draw = $urandom_range(9);
+    if (relocate_flows.size() == 0 || draw == 0) begin
       frame = random_frame(0, 100);
     end else begin
       frame = relocate_flows[$urandom_range(relocate_flows.size() - 1)];
