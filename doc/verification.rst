@@ -879,7 +879,7 @@ The six top-level tests written for the four cover points that the previous run 
 
 The three constant functions excluded in ``dv/cover_unreachable.txt`` run only at elaboration: ``pick_macro`` in ``cal_sram_sp`` and ``cal_regfile``, and ``hash_taps`` in ``cal_search_hash``. Verilator leaves every signal wider than 256 bits out of toggle coverage, so the toggle figures say nothing about the header, key and parser result buses.
 
-The update controller is under target at 85.6% of lines and 85.1% of branches. Its largest gaps are the relocation moves, the plan in ``cal_update_reloc`` (lines 194 to 204) and the action fix-up in ``cal_update_ctrl`` (lines 324 to 332 and 499 to 500), which only ``tb_search`` reaches. Neither ``tb_search`` nor the rule update and capacity tests of ``tb_fce`` ran. The registers reach 91.6% and 92.6% from the six new tests alone, and the counter writes and the ID and port configuration reads that they miss belong to the ``counters_*`` tests. In the previous run, on the RTL before the last timing changes, every unit was at 96.4% or more of lines and branches with 87 tests.
+The update controller is under target at 85.6% of lines and 85.1% of branches. Its largest gaps are the relocation moves, the plan in ``cal_update_reloc`` (lines 194 to 204) and the action fix-up in ``cal_update_ctrl`` (lines 324 to 332 and 499 to 500), which only ``tb_search`` reaches. Neither ``tb_search`` nor the rule update and capacity tests of ``tb_fce`` ran. The top-level test ``relocate`` was added later to reach the moves from ``tb_fce``, and it has not yet been run, with or without coverage. The registers reach 91.6% and 92.6% from the six new tests alone, and the counter writes and the ID and port configuration reads that they miss belong to the ``counters_*`` tests. In the previous run, on the RTL before the last timing changes, every unit was at 96.4% or more of lines and branches with 87 tests.
 
 The remaining uncovered lines and branches of the measured units are these:
 
@@ -1231,6 +1231,8 @@ Every test in ``dv/tests.list`` was run by ``.ci/run`` (``make test``) on a clea
      - every test
 
 The current trace generator was also built alone, once with the ``make test`` flags and once with the coverage flags and a clocked process drawing ``$urandom``, and both builds gave the 200,000-header trace of ``zipf_capacity`` at seed 32 with 19,953 flows and the checksums ``97e8a8e172740c23`` after 1,000 headers and ``456412d6a1cf5f24`` at the end. ``zipf_capacity`` in ``tb_fce`` printed the same two checksums.
+
+``relocate`` was added after that run. slang reads it as part of ``tb_fce`` without an error in the test or in the model's placement code, but it has not been built by Verilator or run, so it has no result yet and its figures are not known.
 
 The five tests ``store_full``, ``fill_slot``, ``held_update``, ``frag_merge_timeout`` and ``reset_access`` passed in that run, with every checker bound. Their figures:
 
