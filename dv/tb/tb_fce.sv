@@ -642,6 +642,7 @@ module tb_fce;
   `CAL_TESTS(cal_tests_frag_stale, cal_tests_frag, "tests/cal_test_frag_stale.svh")
   `CAL_TESTS(cal_tests_frag_rate, cal_tests_frag, "tests/cal_test_frag_rate.svh")
   `CAL_TESTS(cal_tests_reset_access, cal_tests_reset, "tests/cal_test_reset_access.svh")
+  `CAL_TESTS(cal_tests_relocate, cal_tests_common, "tests/cal_test_relocate.svh")
 
   initial begin
     int seed;
@@ -712,6 +713,7 @@ module tb_fce;
       "frag_stale_wb": `CAL_RUN(cal_tests_frag_stale, test_frag_stale_wb)
       "frag_rate": `CAL_RUN(cal_tests_frag_rate, test_frag_rate)
       "reset_access": `CAL_RUN(cal_tests_reset_access, test_reset_access)
+      "relocate": `CAL_RUN(cal_tests_relocate, test_relocate)
       default: $fatal(1, "unknown test %s", test_name);
     endcase
     finish_test();
