@@ -486,12 +486,63 @@ def allocate(sizes, total):
     return shares
 
 
+def refill(rows, comments, candidates, operators, dry_run):
+    """Draw the rows that left the table again, one shuf per class over the lines of every unit."""
+    taken = {(row["file"], row["line"]) for row in rows} | {(row["file"], row["old"]) for row in rows}
+    for line in comments:
+        match = re.match(r"^# removed \w+ \([^)]*\): (\S+):(\d+) \w+ \| (.*) \| ", line)
+        if match:
+            taken |= {(match.group(1), match.group(2)), (match.group(1), match.group(3).strip())}
+    missing = {kind: TOTAL // 2 - sum(row["class"] == kind for row in rows)
+               for kind in ("control", "data")}
+    if sum(max(count, 0) for count in missing.values()) == 0:
+        print(f"nothing to draw: the table has {len(rows)} rows")
+        return 0
+
+    tests = tests_by_name()
+    test_of = {unit: unit_test(preferred, bench, tests) for unit, _, preferred, bench in UNITS}
+    number = max([int(row["id"][1:]) for row in rows], default=0)
+    new_rows = []
+    with tempfile.TemporaryDirectory() as folder:
+        folder = Path(folder)
+        for kind in ("control", "data"):
+            if missing[kind] <= 0:
+                continue
+            pool = {f"{file}:{line}": (unit, file, line, text, continuation)
+                    for unit, lines in candidates.items()
+                    for file, line, text, line_kind, continuation, _ in lines
+                    if line_kind == kind and (file, str(line)) not in taken
+                    and (file, text.strip()) not in taken}
+            source = f"refill/{kind}/M{number + 1:02d}"
+            for key in shuf(sorted(pool), missing[kind], source, folder):
+                unit, file, line, text, continuation = pool[key]
+                for operator in shuf(operators, None, key, folder):
+                    new = mutate(text, operator, kind, continuation)
+                    if new is not None:
+                        break
+                number += 1
+                new_rows.append({"id": f"M{number:02d}", "unit": unit, "class": kind,
+                                 "file": file, "line": str(line), "operator": operator,
+                                 "test": test_of[unit], "result": "pending", "old": text.strip(),
+                                 "new": new.strip(), "detail": "", "note": ""})
+
+    for row in new_rows:
+        print("\t".join(row[column] for column in COLUMNS))
+    if dry_run:
+        return 0
+    write_table(rows + new_rows, comments)
+    print(f"{len(new_rows)} rows added to {TABLE.relative_to(ROOT)}")
+    return 0
+
+
 def main():
     parser = argparse.ArgumentParser(
         description="Draw mutant lines from the unit RTL with shuf and add them to the table.")
     parser.add_argument("--dry-run", action="store_true", help="print the rows, write nothing")
     parser.add_argument("--candidates", action="store_true",
                         help="print every candidate line with its class and operators")
+    parser.add_argument("--refill", action="store_true",
+                        help="draw the rows that bring the table back to its total, over every unit")
     options = parser.parse_args()
 
     operators = read_operators()
@@ -524,6 +575,9 @@ def main():
             for file, number, text, kind, continuation, usable in lines:
                 print(f"{unit}\t{kind}\t{file}:{number}\t{','.join(usable)}\t{text.strip()}")
         return 0
+
+    if options.refill:
+        return refill(rows, comments, candidates, operators, options.dry_run)
 
     # Shares
     if not rows:
