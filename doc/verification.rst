@@ -588,9 +588,16 @@ We checked that the proofs can fail. With the arbiter reduced to a fixed lowest-
 Mutants
 -------
 
-``dv/mutants/mutants.tsv`` holds one-line faults that are planted in the RTL on purpose, to find out whether the tests notice them. They are deliberate test bugs and never a variant of the design. Each row gives the unit, the file and line, the operator, the old and the new text, and the test that must catch the fault. ``dv/mutants/draw.py`` drew the lines once with ``shuf`` over the statement lines of each unit, about half of them in control logic, and took each fault from the operators in ``dv/mutants/operators.txt``. A row leaves the table only when its mutant does not build or its line is gone, and a later draw only adds rows. A row finds its line by the old text, so edits elsewhere in the file do not lose it.
+``dv/mutants/mutants.tsv`` holds one-line faults that are planted in the RTL on purpose, to find out whether the tests notice them. They are deliberate test bugs and never a variant of the design. Each row gives the unit, the file and line, the operator, the old and the new text, and the test that must catch the fault. A row leaves the table only when its mutant does not build or its line is gone, and a later draw only adds rows. A row finds its line by the old text, so edits elsewhere in the file do not lose it.
 
-``dv/mutants/run.py`` copies ``rtl/`` into a work folder (``build/mutants/<id>/``), plants the fault in the copy, builds the row's testbench there and runs its test. ``rtl/`` itself is never edited. The unmutated copy is built and run first, and a row whose test fails there is not run. A mutant is killed when its test fails, which includes a failed assertion and the testbench's own cycle watchdog. A build error and the wall-clock limit (five times the test's own time, at least 60 s) are no kill. Each row is saved to the table as it ends.
+``dv/mutants/draw.py`` draws the lines with ``shuf``. Its random source is a byte stream made from a fixed seed and the name of the draw, so the same tree always gives the same rows. A candidate is a statement line of a unit that at least one operator changes. Declarations, block headers, port connections and the reset test itself are left out. The operators are the GNU ``sed -E`` scripts of ``dv/mutants/operators.txt``, and the operator of a row is the first one, in a shuffled order seeded by the line's place, that changes its line. A line is control when it is a condition or a case label, when it compares a state, or when the signal it assigns ends in a control word (valid, ready, hold, busy and the like), and ``stuck_enable`` applies to control lines only.
+
+* The first draw split 30 rows over the units by their number of candidate lines, at least two a unit, with half of each unit's rows on control lines.
+* A later draw refills the table to 15 control and 15 data rows, with one ``shuf`` a class over the lines of every unit. It never takes a line that a row or a removed row holds.
+
+M01 to M30 came from the first draw. M23 and M27 left with their lines, and M31 and M32 refilled the table. Both draws ran with the earlier form of ``draw.py``, which wrote the same operators in Python and had the refill added for the second draw, so ``draw.py`` as it is now would pick other lines from the same tree. Each row keeps its own old and new text, so the runner needs neither form.
+
+``dv/mutants/run.py`` copies ``rtl/`` into a work folder (``build/mutants/<id>/``), plants the fault in the copy, builds the row's testbench there with the ``make`` rule of ``make test`` and runs its test with the pass rule of ``make test`` (``dv/scripts/run_tests.py``). ``rtl/`` itself is never edited. The unmutated copy is built and run first, and a row whose test fails there is not run. A mutant is killed when its test fails, which includes a failed assertion and the testbench's own cycle watchdog. A build error and the wall-clock limit (five times the test's own time, at least 60 s) are no kill. Each row is saved to the table as it ends.
 
 .. list-table::
    :header-rows: 1
@@ -616,7 +623,7 @@ Every copy is verilated on its own, because Verilator has no incremental build. 
 
 By default Verilator joins its generated files into as many compile units as there are build jobs. A one-line change then recompiles a whole unit, and a copy built with another job count than ``make test`` shares no unit with it. ``dv/tb_fce.f`` therefore passes ``--output-groups 0``, which keeps each generated file its own compile unit. The unit testbenches still join their files.
 
-The unmutated copy is taken from the tree's own build in ``build/sim/`` (``run.py --reuse-tree``, set by both make targets) when that build is newer than every source it was verilated from, those sources equal the run's snapshot, and its files are compiled one by one. In CI, ``make test`` has just built ``tb_fce`` that way, so the run verilates it only for the mutants. Any other testbench is built anew in ``build/mutants/base/``.
+The unmutated copy is taken from the tree's own build in ``build/sim/`` (``run.py --reuse-tree``, set by both make targets) when that build is newer than the ``Makefile`` and every source under ``rtl/`` and ``dv/``. In CI, ``make test`` has just built ``tb_fce`` that way, so the run verilates it only for the mutants. Any other testbench is built anew in ``build/mutants/base/``.
 
 We measured on the shared host with about twenty other jobs running, so the times are long and only their ratios carry over.
 
@@ -786,21 +793,21 @@ The time of the added mutants was not measured end to end. A ``make mutants-chec
 Coverage
 --------
 
-``make coverage`` builds every testbench of ``dv/tests.list`` once with ``--coverage-line --coverage-user --coverage-toggle`` in ``build/coverage/``, runs its tests with the same pass rule as ``make test``, merges the data files with ``verilator_coverage --write`` and reports from ``build/coverage/merged.dat``. ``COVERAGE_FLAGS=--no-toggle`` leaves toggle coverage out and ``TESTS`` selects tests as for ``make test``. The files under ``dv/`` are marked ``coverage_off`` in a Verilator configuration file, so only the RTL gets line, branch and toggle points, while the cover properties and covergroups of the bound checkers are still counted. The run stays within ``COVERAGE_JOBS`` (3) cores:
+``make coverage`` builds every testbench of ``dv/tests.list`` once with ``--coverage-line --coverage-user --coverage-toggle`` in ``build/coverage/``, runs its tests with the same pass rule as ``make test``, merges the data files with ``verilator_coverage --write`` into ``build/coverage/merged.dat`` and reports from it. ``COVERAGE_FLAGS=--no-toggle`` leaves toggle coverage out and ``TESTS`` selects tests as for ``make test``. The files under ``dv/`` are marked ``coverage_off`` in a Verilator configuration file, so only the RTL gets line, branch and toggle points, while the cover properties and covergroups of the bound checkers are still counted. The run stays within ``COVERAGE_JOBS`` (3) cores:
 
-* ``tb_fce`` is built first, on all but one core, while the unit testbenches build and run one at a time on the remaining core;
-* each testbench's tests start as soon as it is built, longest first once a run has recorded their times;
+* ``tb_fce`` is built first, on all but one core, while the unit testbenches build one at a time on the remaining core;
+* every test takes one core and starts as soon as its testbench is built and a core is free, longest first once a run has recorded their times;
 * the instrumented testbenches are compiled at ``-O1``, except ``tb_frag`` at ``-O0``, and the rules of ``dv/sim_opt.mk`` still apply, so the stimulus file of ``tb_fce`` is compiled at ``-O0``.
 
 ``tb_frag`` is the exception because its model is one large C++ file, which had not finished compiling after 40 minutes at ``-O1`` on the loaded host, while its tests are short. The parser and rule search benches must stay optimized, as their tests run one to two orders of magnitude longer at ``-O0`` (``parser_unit_seed2`` ran for more than 13 minutes against 3.7 seconds in ``make test``).
 
-The data of a test that passes, or that fails and is listed in ``dv/known_failures.txt``, is merged. The report begins with one line per test that names its data file and says whether it was merged. A test that fails otherwise, passes without writing a data file, or was selected and not run fails the run, and its data is left out. A known failure that ends in ``$stop`` writes no data file, and the report says so. ``--report-only`` merges the data of the tests recorded so far and reports it, and ``--work`` selects another build folder. ``--resume`` keeps the results already recorded in the build folder, runs only the selected tests that have not passed, and reuses a built testbench whose recorded Verilator command has the same coverage flags, naming any source that changed after that build. ``--merge <folder>`` adds the tests of an earlier run that the current run did not repeat, so new tests can be measured without running the whole regression again. The merged report then requires every test of ``dv/tests.list``.
+The data of a test that passes, or that fails and is listed in ``dv/known_failures.txt``, is merged. The report begins with one line per test that names its data file and says whether it was merged. A test that fails otherwise, passes without writing a data file, or was selected and not run fails the run, and its data is left out. A known failure that ends in ``$stop`` writes no data file, and the report says so. ``--report-only`` merges the data of the tests recorded so far and reports it, and ``--work`` selects another build folder. ``--resume`` keeps the results already recorded in the build folder, runs only the selected tests that have not passed, and reuses a built testbench whose recorded Verilator command has the same coverage flags and which is newer than every source under ``rtl/`` and ``dv/``. ``--merge <folder>`` adds the tests of an earlier run that the current run did not repeat, so new tests can be measured without running the whole regression again. The merged report then requires every test of ``dv/tests.list``.
 
 The report fails when the merged data file is incomplete. Every line must parse as a coverage point, and when the top level was run, each of the nine units of ``cal_fce`` must have line, branch and toggle points and the cover module must have cover property and covergroup points. With ``--toggle`` (the default) every merged test must come from a build whose recorded Verilator command has ``--coverage-toggle``.
 
 A unit is a group of RTL files (``cal_parser*``, ``cal_hash*``, ``cal_flow_cache`` and ``cal_cache_*``, ``cal_miss_tracker`` and ``cal_tracker_*``, ``cal_rule_search`` and ``cal_search_*``, ``cal_update_*``, ``cal_frag_*``, ``cal_regs``, ``cal_result_arb``, ``cal_fce``, the RAM and reset wrappers, and ``cal_pkg``). The instances of one module are merged. A line counts as covered when a line point that spans it was hit, and a branch is every ``if``, ``else``, ``case`` and conditional operator arm. A unit passes at 90% of both. A toggle bit counts as covered when it has both risen and fallen. Toggle coverage has no target. Verilator leaves out of toggle coverage every signal or array of more than 256 bits (its ``--coverage-max-width`` default), which includes the header, key and parser result buses and the RAM arrays.
 
-The report lists the five largest uncovered blocks of each unit, and ``build/coverage/uncovered.txt`` every uncovered block and branch and every signal with bits that did not toggle both ways. An exclusion is a ``file:lines`` entry in ``dv/cover_unreachable.txt`` with its reason, and the report prints it as EXCLUDED. Each cover point is printed on its own line with its count from the merged file, as HIT, MISS or UNREACHABLE.
+The report lists the five largest uncovered blocks of each unit. ``verilator_coverage --annotate --annotate-points --annotate-min 1`` writes every source with points into ``build/coverage/annotated/``, each point under its line with its count, and marks the lines below one hit with ``%``. An exclusion is a ``file:lines`` entry in ``dv/cover_unreachable.txt`` with its reason, and the report prints it as EXCLUDED. Each cover point is printed on its own line with its count from the merged file, as HIT, MISS or UNREACHABLE.
 
 Coverage results
 ~~~~~~~~~~~~~~~~

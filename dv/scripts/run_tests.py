@@ -12,7 +12,8 @@ from pathlib import Path
 
 ROOT = Path(__file__).resolve().parents[2]
 RESULT_PASS = re.compile(r"^RESULT PASS checks=(\d+)\s*$", re.MULTILINE)
-ERROR_LINE = re.compile(r"^(%Error|ERROR)", re.MULTILINE)
+ERROR_LINE = re.compile(r"^(%Error|ERROR).*$", re.MULTILINE)
+COMPLAINT = re.compile(r"^.*(%Fatal|%Error|ERROR).*$", re.MULTILINE)
 
 
 def read_table(path, min_fields):
@@ -20,35 +21,35 @@ def read_table(path, min_fields):
     if not path.exists():
         return rows
     for number, line in enumerate(path.read_text().splitlines(), 1):
-        line = line.split("#", 1)[0].strip()
-        if not line:
+        fields = line.split("#", 1)[0].split()
+        if not fields:
             continue
-        fields = line.split()
         if len(fields) < min_fields:
-            sys.exit(f"{path.relative_to(ROOT)}:{number}: expected at least {min_fields} fields")
+            sys.exit(f"{path}:{number}: expected at least {min_fields} fields")
         rows.append(fields)
     return rows
 
 
-def build(tb, jobs, log_dir):
-    """Build one testbench through make and return an error string or None."""
-    if not (ROOT / "dv" / f"{tb}.f").exists():
+def shown(path):
+    return os.path.relpath(path, ROOT)
+
+
+def build(tb, jobs, log_dir, root=ROOT, environment=None):
+    """Build one testbench through make, return an error string or None."""
+    if not (root / "dv" / f"{tb}.f").exists():
         return f"no file list dv/{tb}.f"
     log = log_dir / ("build-" + tb.replace("/", "-") + ".log")
     with log.open("w") as handle:
         status = subprocess.run(
             ["make", "--no-print-directory", f"SIM_BUILD_JOBS={jobs}", f"build/sim/{tb}/sim"],
-            cwd=ROOT, stdout=handle, stderr=subprocess.STDOUT)
-    if status.returncode != 0:
-        return f"build failed, see {log.relative_to(ROOT)}"
-    return None
+            cwd=root, stdout=handle, stderr=subprocess.STDOUT, env=environment)
+    return f"build failed, log {shown(log)}" if status.returncode else None
 
 
-def run(test, timeout, log_dir):
-    """Run one test and return (passed, detail)."""
+def run(test, timeout, log_dir, sim_dir=ROOT / "build" / "sim", cwd=ROOT, extra=()):
+    """Run one test, return (status, detail, seconds) with status pass, fail or timeout."""
     name, tb, plusargs = test[0], test[1], test[2:]
-    binary = ROOT / "build" / "sim" / tb / "sim"
-    arguments = [str(binary), "+verilator+rand+reset+2"]
+    arguments = [str(sim_dir / tb / "sim"), "+verilator+rand+reset+2", *extra]
     if not any(arg.startswith("+verilator+seed+") for arg in plusargs):
         arguments.append("+verilator+seed+1")
     arguments += plusargs
@@ -57,25 +58,23 @@ def run(test, timeout, log_dir):
     with log.open("w") as handle:
         handle.write(" ".join(arguments) + "\n")
         handle.flush()
-        process = subprocess.Popen(arguments, cwd=ROOT, stdout=handle, stderr=subprocess.STDOUT,
+        process = subprocess.Popen(arguments, cwd=cwd, stdout=handle, stderr=subprocess.STDOUT,
                                    start_new_session=True)
         try:
             code = process.wait(timeout=timeout)
         except subprocess.TimeoutExpired:
             os.killpg(process.pid, signal.SIGKILL)
             process.wait()
-            return False, f"timeout after {timeout} s, log {log.relative_to(ROOT)}"
-    elapsed = time.monotonic() - start
+            return "timeout", f"timeout after {timeout:.0f} s, log {shown(log)}", timeout
+    seconds = time.monotonic() - start
     text = log.read_text(errors="replace")
-    match = RESULT_PASS.search(text)
-    where = f"log {log.relative_to(ROOT)}"
-    if code != 0:
-        return False, f"exit code {code}, {where}"
-    if ERROR_LINE.search(text):
-        return False, f"error reported, {where}"
-    if not match or int(match.group(1)) == 0:
-        return False, f"no RESULT PASS line with checks above zero, {where}"
-    return True, f"checks={match.group(1)} {elapsed:.1f} s"
+    passed = RESULT_PASS.search(text)
+    if code == 0 and not ERROR_LINE.search(text) and passed and int(passed.group(1)) > 0:
+        return "pass", f"checks={passed.group(1)} {seconds:.1f} s", seconds
+    complaint = COMPLAINT.search(text.split("\n", 1)[-1])
+    first = complaint.group(0) if complaint else f"exit code {code}, no RESULT PASS line"
+    first = re.sub(r"\s+", " ", first).strip()[:140]
+    return "fail", f"{first}, log {shown(log)}", seconds
 
 
 def main():
@@ -92,38 +91,34 @@ def main():
     duplicates = sorted({name for name in names if names.count(name) > 1})
     if duplicates:
         sys.exit(f"duplicate test names: {' '.join(duplicates)}")
-    if options.filter:
-        tests = [test for test in tests if re.search(options.filter, test[0])]
+    tests = [test for test in tests if re.search(options.filter, test[0])]
     known = {row[0]: " ".join(row[1:]) for row in read_table(ROOT / options.known, 1)}
     for name in sorted(set(known) - set(names)):
         print(f"NOTE known failure {name} is not in {options.list}")
-
     log_dir = ROOT / "build" / "test"
     log_dir.mkdir(parents=True, exist_ok=True)
 
-    # Build every testbench once, splitting the cores between the builds.
+    # Builds share the cores. The top level compiled as one file takes far longer than in
+    # parts, so every build gets at least two jobs.
     benches = sorted({test[1] for test in tests})
-    # Verilator groups the generated C++ into as many files as it has build jobs, and the top
-    # level compiled as one file takes far longer than in parts, so every build gets several.
     build_jobs = max(2, options.jobs // 2)
     with concurrent.futures.ThreadPoolExecutor(max_workers=options.jobs) as pool:
-        build_errors = dict(zip(benches, pool.map(lambda tb: build(tb, build_jobs, log_dir),
-                                                  benches)))
+        errors = dict(zip(benches, pool.map(lambda tb: build(tb, build_jobs, log_dir), benches)))
 
     def execute(test):
-        error = build_errors[test[1]]
-        if error:
-            return False, error
+        if errors[test[1]]:
+            return "fail", errors[test[1]], 0.0
         return run(test, options.timeout, log_dir)
 
     with concurrent.futures.ThreadPoolExecutor(max_workers=options.jobs) as pool:
         outcomes = list(pool.map(execute, tests))
 
+    # VERDICT
     passed = failed = 0
     known_lines = []
-    for test, (ok, detail) in zip(tests, outcomes):
+    for test, (status, detail, _) in zip(tests, outcomes):
         name = test[0]
-        if ok:
+        if status == "pass":
             passed += 1
             note = " (listed as a known failure, now passes)" if name in known else ""
             print(f"PASS {name} {detail}{note}")
