@@ -70,6 +70,7 @@ def build(tb, jobs, flags, work, resume):
             and all(path.stat().st_mtime < binary.stat().st_mtime for path in sources):
         print(f"REUSE {tb}", flush=True)
         return None
+    folder.mkdir(parents=True, exist_ok=True)
     binary.unlink(missing_ok=True)
     options = work / ("opt_O0.mk" if tb in UNOPTIMIZED_BENCHES else "opt.mk")
     command = ["verilator", *flags, "-j", str(jobs), "-MAKEFLAGS", f"-f {options}",
