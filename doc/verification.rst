@@ -658,6 +658,18 @@ We measured on the shared host with about twenty other jobs running, so the time
    * - ``tb_frag``, one mutant (M24 to M26), cache filled
      - 62 to 106 s
      - ``make mutants``
+   * - ``tb_parser``, unmutated copy, from the cache
+     - 14 s
+     - ``make mutants-check MUTANT_UNITS=parser``
+   * - ``tb_parser``, one mutant (M01 to M04, M32)
+     - 18 to 143 s
+     - ``make mutants-check MUTANT_UNITS=parser``
+   * - ``tb_fce``, unmutated copy, from the shared cache
+     - 1,217 s
+     - ``make mutants MUTANT_UNITS="hash registers"``
+   * - ``tb_fce``, one mutant (M05, M06, M28 to M30), two at a time
+     - 602 to 641 s
+     - ``make mutants MUTANT_UNITS="hash registers"``
    * - ``tb_fce``, verilation alone (CPU time)
      - about 9 min
      - ``make mutants``
@@ -703,7 +715,7 @@ The normal ``tb_fce`` build was not timed end to end in both forms. Under the lo
 Results
 ~~~~~~~
 
-The table has 28 rows, and every row's line is still in its file. The register rows found theirs by text after ``cal_regs`` gained its registered read data (M28 now at line 298, M29 at 197, M30 at 178). The miss tracker and fragment table rows were run with ``make mutants`` on RTL of those units that is still current, and the parser rows likewise. The flow cache rows were run just before the install buffer and skid compare changes in ``cal_flow_cache`` and ``cal_cache_view``, and the rule search and update controller rows before the changes to ``cal_search_probe``, ``cal_update_ctrl`` and ``cal_update_reloc``, so these thirteen rows (M07 to M11 and M15 to M22) must be run again.
+The table has 30 rows, and every row's line is still in its file. The register rows found theirs by text after ``cal_regs`` gained its registered read data (M28 now at line 298, M29 at 197, M30 at 178). The miss tracker and fragment table rows were run with ``make mutants`` on RTL of those units that is still current. The parser rows, M32 among them, passed ``make mutants-check MUTANT_UNITS=parser`` on the current RTL. The flow cache rows M07 to M11 were run just before the install buffer and skid compare changes in ``cal_flow_cache`` and ``cal_cache_view``, and the rule search and update controller rows before the changes to ``cal_search_probe``, ``cal_update_ctrl`` and ``cal_update_reloc``, so these thirteen rows (M07 to M11 and M15 to M22) are recorded from older RTL. ``.ci/run`` runs them again on every landing.
 
 .. list-table::
    :header-rows: 1
@@ -716,8 +728,8 @@ The table has 28 rows, and every row's line is still in its file. The register r
      - Not run
      - Test
    * - parser
-     - 4
-     - 4
+     - 5
+     - 5
      - 0
      - 0
      - ``parser_unit_seed2``
@@ -728,8 +740,8 @@ The table has 28 rows, and every row's line is still in its file. The register r
      - 0
      - ``fce_profiles``
    * - flow cache
-     - 5
-     - 5
+     - 6
+     - 6
      - 0
      - 0
      - ``cache_random_seed1``, ``cache_scrub_seed11``
@@ -764,14 +776,15 @@ The table has 28 rows, and every row's line is still in its file. The register r
      - 0
      - ``fce_reset``
 
-The hash and register rows were planted in copies of ``rtl/`` and built with the ``make`` rule of ``run.py``, two at a time, and their tests were run with the plusargs of ``dv/tests.list``. The unmutated ``tb_fce`` was not rebuilt for them, and both tests passed on the same RTL in the last ``.ci/run``, in 13.9 s and 11.5 s.
+The hash and register rows were run with ``make mutants MUTANT_UNITS="hash registers" MUTANT_JOBS=2 MUTANT_BUILD_JOBS=2`` on a host with a load of about 8 on its 8 cores. The unmutated ``tb_fce`` was built in 1,217 s from the shared compiler cache, and ``fce_profiles`` and ``fce_reset`` passed on it in 14.5 s and 15.3 s. The run used the testbench from before its build was split into one class a test file, so these rows have not been run on the current ``tb_fce``.
 
-- M05 (``cal_hash``, the RSS output stage loads only while the pipeline holds) is killed in 11 s by ``hash_users_bounded`` in ``cal_hash_sva``.
+- M05 (``cal_hash``, the RSS output stage loads only while the pipeline holds) is killed in 13 s by ``hash_users_bounded`` in ``cal_hash_sva``.
 - M06 (``cal_hash``, a 4-tuple RSS input hashed with zero ports and a 2-tuple input with its ports) is killed in 13 s by the RSS queue check against the model.
-- M28 (``cal_regs``, every write loads the rule index and group) is killed in 1 s by ``apb_staging_agree`` in ``cal_regs_apb_sva``.
-
+- M28 (``cal_regs``, every write loads the rule index and group) is killed at once by ``apb_staging_agree`` in ``cal_regs_apb_sva``.
 - M29 (the counter block dropped from the local decode) is killed in 5 s by ``regs_counter_read_accepted`` in ``cal_regs_sva``.
 - M30 (the prescale select inverted) is killed in 1 s by a register read check of the test.
+
+Each copy took 602 to 641 s to build, of which about ten minutes of CPU was the verilation, and the run took 3,113 s in all.
 
 Every row of the table is now killed, except M25, which eqy proves equivalent.
 
@@ -779,16 +792,43 @@ Survivors
 ~~~~~~~~~
 
 - M12 (miss tracker, ``free_enable`` stuck at 1) survived the earlier tests, because every result stays right. With the enable stuck, an offered free entry is withdrawn in the next cycle whenever no alloc takes it, so with one entry left a miss at D can wait a cycle for nothing. ``tb_tracker`` now checks that an offer stays, with the same entry, until an alloc takes it, and that an entry free for more than three cycles is on offer. The new test ``tracker_last_entry`` holds 31 of the 32 entries with slow searches and sends the next miss after a longer idle gap each round.
+- M31 (scrub, ``active_q`` set instead of cleared when the last row is read) survived ``cache_random_seed1``, which starts no scrub. The row now names ``cache_scrub_seed11``, as M08 and M10 do, and the testbench's cycle watchdog kills the mutant (no result for 20,000 cycles with two headers outstanding).
 - M25 (fragment ranges, the slot of a new range taken from ``count[3:0]`` instead of ``count[2:0]``) is proved equivalent by eqy. The write sits under ``count < 8``, so bit 3 of the count is zero and both slices give the same slot.
 
 CI share
 ~~~~~~~~
 
-``.ci/run`` runs ``make mutants-check`` on the parser, rule search, update controller, flow cache, miss tracker and fragment table, 23 rows in all. Each of them must be killed, or proved equivalent by eqy. A survivor whose note names the missing stimulus is reported KNOWN. The proof of M25 runs in every CI run and fails its row when it takes longer than 20 minutes, which it came within four minutes of on the busy host.
+``.ci/run`` runs ``make mutants-check`` on every unit, all 30 rows. Each of them must be killed, or proved equivalent by eqy. A survivor whose note names the missing stimulus is reported KNOWN. The proof of M25 runs in every CI run and fails its row when it takes longer than 20 minutes, which it came within four minutes of on the busy host. The hash and register rows joined once they had passed the run above.
 
-The hash and register rows (M05, M06, M28 to M30) stay out of CI. Each of them verilates ``tb_fce`` anew, at 572 s of CPU on one thread, so the five need about 48 minutes of CPU before any compile. At ``MUTANT_JOBS=4`` that is two rounds of about ten minutes each, twice the ten minutes that CI can add to its 45. With five jobs it would be one round, but a mutant that reaches ``Vtb_fce_tb_fce__16.cpp`` adds about fourteen minutes of compile. We did not measure ``make mutants-check MUTANT_UNITS="hash registers"``. The shared host ran at three times its core count, so a figure from it would not carry over to CI, and the copies were built two at a time to keep its load down. Rows of the largest testbench now start first, so that adding these units later does not leave their verilations at the end of the run.
+We have not run ``make mutants-check`` of all units in one pass. Its time in CI is estimated from the measured parts below, as the sum of the rows' build and test times spread over ``MUTANT_JOBS=4``. The unmutated copies come from the compiler cache or from the ``make test`` build, in 14 to 62 s each where measured.
 
-The time of the added mutants was not measured end to end. A ``make mutants-check`` run of the flow cache, miss tracker and fragment table was started and then stopped to leave the host to the table runs, and the figures above come from those runs. The ``make mutants`` run of the same three units (11 rows, ``MUTANT_JOBS=3``, empty cache) took 5,003 s on the busy host, 3,432 s of it in the unmutated ``tb_frag`` build. A ``make mutants-check`` run of the fragment table alone, with the cache filled, took 263 s and passed its three rows. In CI the eleven added rows cost about three more rounds of mutant builds at ``MUTANT_JOBS=4``. Because ``.ci/run`` shares the compiler cache with ``make test``, the unmutated copies in CI should mostly come from the cache, as the 62-second ``tb_tracker`` build did. This has not been measured in a full CI run.
+.. list-table::
+   :header-rows: 1
+   :widths: 40 30 30
+
+   * - Rows
+     - Build and test time
+     - Measured by
+   * - hash and registers (5)
+     - 602 to 641 s each
+     - ``make mutants MUTANT_UNITS="hash registers"``
+   * - parser (5)
+     - 267 s for the five, two at a time
+     - ``make mutants-check MUTANT_UNITS=parser``
+   * - flow cache (6)
+     - 220 to 658 s each, 2,860 s in all
+     - ``make mutants``, M31 from its first build
+   * - miss tracker (3)
+     - 400 to 548 s each
+     - ``make mutants``
+   * - fragment table (3)
+     - 62 to 108 s each, and 248 to 946 s for the eqy proof of M25
+     - ``make mutants``, ``make mutants-prove``
+   * - rule search and update controller (8)
+     - not recorded
+     - none, taken as 500 s each for the estimate
+
+The hash and register rows add about 3,160 s of work, so 13 to 22 minutes at four rows at once, depending on how the fifth of them overlaps the unit rows. With every unit the total comes to about 12,800 s of work, or about 53 minutes of ``make mutants-check`` at four rows at once. The eight rule search and update controller rows are a guess in this sum, and the other figures were taken on a host loaded with other builds, so CI on an idle host should be faster. In CI the rows of ``tb_fce`` start first, so the five take the first four workers and the fifth runs beside the unit rows.
 
 Coverage
 --------

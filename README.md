@@ -118,7 +118,7 @@ Every figure below names the target that measured it. The test, formal and mutan
 | Rules refused while loading 4,096 random rules over 16 masks | 0 | 0 on three seeds | ``make test`` (``fce_capacity_seed1`` to ``3``, ``search_capacity_seed1`` to ``3``) |
 | Formal proofs | every proof decided | 11 of 11 pass, the merge pool on 8 of its 64 slots, the miss tracker to depth 8 | ``make formal`` |
 | Mutants in CI: parser, rule search, update controller, flow cache, miss tracker, fragment table (deliberate test bugs in copies) | every row killed or listed | 22 of 23 killed, M25 survives and is proved equivalent by eqy | ``make mutants-check`` |
-| Mutation table, all 28 rows | every row killed or listed | 27 killed, 1 proved equivalent by eqy (M25) | ``make mutants``, ``make mutants-prove``, the hash and register rows by the ``run.py`` build rule in hand-made copies |
+| Mutation table, all 30 rows | every row killed or listed | 29 killed, 1 proved equivalent by eqy (M25) | ``make mutants``, ``make mutants-check``, ``make mutants-prove`` |
 | Line and branch coverage per unit, 36 of 97 tests (cache, fragment table and parser unit tests, six top-level tests) | 90% of each in every unit | update controller 85.6% of lines and 85.1% of branches, missed, every other unit 91.6% or more, not a full run (the previous release's run, with every bench but on older RTL, gave every unit 96.4% or more) | ``make coverage`` |
 | Toggle coverage per unit, 30 unit tests | none | parser 86.6%, flow cache 92.7%, fragment table 94.7%, result arbiter 84.7%, other units not measured | ``make coverage`` |
 | Functional cover points | every point hit or listed | 53 of 108 hit, the 55 others belong to tests that did not run, listed in ``doc/verification.rst`` | ``make coverage`` |
@@ -209,7 +209,7 @@ Each line is a missed target, a failing test, an unbuilt feature or a known weak
 - The reference model leaves two fragment points to the tests to avoid, because the specification does not settle them: whether a first fragment with a parser exception records its byte range when it fails a range check elsewhere in its series, and whether a last fragment that ends below a recorded range is refused.
 - ``make coverage`` has not completed on this release. On the loaded host the instrumented ``tb_fce`` had not finished compiling after 85 minutes, and ``tb_search``, ``tb_tracker`` and the RAM and parser model benches were not built, so the figures cover 36 of 97 tests. The update controller misses the 90% target (85.6% of lines, 85.1% of branches) because its relocation paths are reached only by ``tb_search``, and 55 cover bins are unhit because their tests did not run. The four cover points left open by the previous run are now hit. Toggle coverage is measured only for the units of the cache, fragment table and parser benches.
 - ``make formal`` proves the merge pool on slots 0 to 7 only (the proof over all 64 slots timed out after 600 s) and the miss tracker to depth 8 only.
-- The hash and register rows of the mutation table (M05, M06, M28 to M30) are killed by their tests but stay out of CI, because each verilates ``tb_fce`` anew (572 s of CPU on one thread) and the five together would add about twenty minutes at ``MUTANT_JOBS=4``, twice the time that CI can spare. ``make mutants-check MUTANT_UNITS="hash registers"`` has not been timed. Rows M07 to M11 and M15 to M22 were recorded before the last flow cache, rule search and update controller changes, and CI runs them again on every landing. M23 left the table because the fragment table line it changed is gone. The table was first committed after its runs had started, although it was drawn before them.
+- The hash and register rows of the mutation table (M05, M06, M28 to M30) joined CI after ``make mutants MUTANT_UNITS="hash registers"`` killed all five. Each verilates ``tb_fce`` anew (602 to 641 s a copy), and we estimate that they add about 13 to 22 minutes to ``make mutants-check`` at ``MUTANT_JOBS=4``, and that the mutants of all units take about 53 minutes on the loaded host, past the half hour that CI aims at. The estimate is in ``doc/verification.rst``. ``.ci/run`` has not been run with them, and they ran on the testbench from before the ``tb_fce`` build changes. Rows M07 to M11 and M15 to M22 were recorded before the last flow cache, rule search and update controller changes, and CI runs them again on every landing. M23 and M27 left the table because the fragment table lines they changed are gone, and M31 and M32 were drawn in their place. The table was first committed after its runs had started, although it was drawn before them.
 - The install buffer of ``cal_flow_cache`` keeps four 328-bit keys (1,312 flops) and four key compares. They hold the only copy of a waiting miss key in the cache, so removing them needs a read port on the rule search's miss key file or a key write port at D, which is an architecture change.
 - The relocation search in ``cal_update_reloc`` still hashes the low 2 bits of the other row of each of the four residents it reads per cycle. A store slot keeps only the high 9 bits of that row, because two slots of 370 bits fill the nineteen 2048 x 39 macros of a bank to one bit. Relocation moves are exercised in ``tb_search`` only, as the top-level rule tests placed every insert directly.
 - An APB master that drops an access while the engine is in reset can cause one spurious access in the first cycle after reset. ``doc/interface.rst`` requires the master to keep the access on the bus.
