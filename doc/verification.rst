@@ -847,7 +847,9 @@ The report fails when the merged data file is incomplete. Every line must parse 
 
 A unit is a group of RTL files (``cal_parser*``, ``cal_hash*``, ``cal_flow_cache`` and ``cal_cache_*``, ``cal_miss_tracker`` and ``cal_tracker_*``, ``cal_rule_search`` and ``cal_search_*``, ``cal_update_*``, ``cal_frag_*``, ``cal_regs``, ``cal_result_arb``, ``cal_fce``, the RAM and reset wrappers, and ``cal_pkg``). The instances of one module are merged. A line counts as covered when a line point that spans it was hit, and a branch is every ``if``, ``else``, ``case`` and conditional operator arm. A unit passes at 90% of both. A toggle bit counts as covered when it has both risen and fallen. Toggle coverage has no target. Verilator leaves out of toggle coverage every signal or array of more than 256 bits (its ``--coverage-max-width`` default), which includes the header, key and parser result buses and the RAM arrays.
 
-The report lists the five largest uncovered blocks of each unit. ``verilator_coverage --annotate --annotate-points --annotate-min 1`` writes every source with points into ``build/coverage/annotated/``, each point under its line with its count, and marks the lines below one hit with ``%``. An exclusion is a ``file:lines`` entry in ``dv/cover_unreachable.txt`` with its reason, and the report prints it as EXCLUDED. Each cover point is printed on its own line with its count from the merged file, as HIT, MISS or UNREACHABLE.
+The report lists the five largest uncovered blocks of each unit. ``verilator_coverage --annotate --annotate-points --annotate-min 1`` copies every source that has an unhit point into ``build/coverage/annotated/``, with each point under its line and its count, and marks the unhit lines with ``%``. The exclusions of ``dv/cover_unreachable.txt`` apply to the report and not to these copies. An exclusion is a ``file:lines`` entry in ``dv/cover_unreachable.txt`` with its reason, and the report prints it as EXCLUDED. Each cover point is printed on its own line with its count from the merged file, as HIT, MISS or UNREACHABLE.
+
+We checked this form of the report on the four RAM wrapper tests alone (``make coverage TESTS='^ram_wrappers' COVERAGE_JOBS=2``). It gives the wrappers 100% of 33 lines, 100% of 22 branches and 81.8% of 6,108 toggle bits, the same figures as the earlier form of the report on the same data files. The whole regression has not been run with it.
 
 Coverage results
 ~~~~~~~~~~~~~~~~

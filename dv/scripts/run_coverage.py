@@ -374,7 +374,7 @@ def main():
         if status.returncode:
             print(f"FAIL coverage, verilator_coverage {command[0]}: {status.stderr.strip()[:200]}")
             return 1
-    print(f"NOTE sources annotated in {run_tests.shown(annotated)}, uncovered lines marked with %")
+    print(f"NOTE sources with unhit points annotated in {run_tests.shown(annotated)}")
     unreachable = {row[0]: " ".join(row[1:])
                    for row in run_tests.read_table(ROOT / "dv" / "cover_unreachable.txt", 1)}
     try:
