@@ -623,9 +623,16 @@ We checked that the proofs can fail. With the arbiter reduced to a fixed lowest-
 Mutants
 -------
 
-``dv/mutants/mutants.tsv`` holds one-line faults that are planted in the RTL on purpose, to find out whether the tests notice them. They are deliberate test bugs and never a variant of the design. Each row gives the unit, the file and line, the operator, the old and the new text, and the test that must catch the fault. ``dv/mutants/draw.py`` drew the lines once with ``shuf`` over the statement lines of each unit, about half of them in control logic, and took each fault from the operators in ``dv/mutants/operators.txt``. A row leaves the table only when its mutant does not build or its line is gone, and a later draw only adds rows. A row finds its line by the old text, so edits elsewhere in the file do not lose it.
+``dv/mutants/mutants.tsv`` holds one-line faults that are planted in the RTL on purpose, to find out whether the tests notice them. They are deliberate test bugs and never a variant of the design. Each row gives the unit, the file and line, the operator, the old and the new text, and the test that must catch the fault. A row leaves the table only when its mutant does not build or its line is gone, and a later draw only adds rows. A row finds its line by the old text, so edits elsewhere in the file do not lose it.
 
-``dv/mutants/run.py`` copies ``rtl/`` into a work folder (``build/mutants/<id>/``), plants the fault in the copy, builds the row's testbench there and runs its test. ``rtl/`` itself is never edited. The unmutated copy is built and run first, and a row whose test fails there is not run. A mutant is killed when its test fails, which includes a failed assertion and the testbench's own cycle watchdog. A build error and the wall-clock limit (five times the test's own time, at least 60 s) are no kill. Each row is saved to the table as it ends.
+``dv/mutants/draw.py`` draws the lines with ``shuf``. Its random source is a byte stream made from a fixed seed and the name of the draw, so the same tree always gives the same rows. A candidate is a statement line of a unit that at least one operator changes. Declarations, block headers, port connections and the reset test itself are left out. The operators are the GNU ``sed -E`` scripts of ``dv/mutants/operators.txt``, and the operator of a row is the first one, in a shuffled order seeded by the line's place, that changes its line. A line is control when it is a condition or a case label, when it compares a state, or when the signal it assigns ends in a control word (valid, ready, hold, busy and the like), and ``stuck_enable`` applies to control lines only.
+
+* The first draw split 30 rows over the units by their number of candidate lines, at least two a unit, with half of each unit's rows on control lines.
+* A later draw refills the table to 15 control and 15 data rows, with one ``shuf`` a class over the lines of every unit. It never takes a line that a row or a removed row holds.
+
+M01 to M30 came from the first draw. M23 and M27 left with their lines, and M31 and M32 refilled the table. Both draws ran with the earlier form of ``draw.py``, which wrote the same operators in Python and had the refill added for the second draw, so ``draw.py`` as it is now would pick other lines from the same tree. Each row keeps its own old and new text, so the runner needs neither form.
+
+``dv/mutants/run.py`` copies ``rtl/`` into a work folder (``build/mutants/<id>/``), plants the fault in the copy, builds the row's testbench there with the ``make`` rule of ``make test`` and runs its test with the pass rule of ``make test`` (``dv/scripts/run_tests.py``). ``rtl/`` itself is never edited. The unmutated copy is built and run first, and a row whose test fails there is not run. A mutant is killed when its test fails, which includes a failed assertion and the testbench's own cycle watchdog. A build error and the wall-clock limit (five times the test's own time, at least 60 s) are no kill. Each row is saved to the table as it ends.
 
 .. list-table::
    :header-rows: 1
@@ -651,7 +658,7 @@ Every copy is verilated on its own, because Verilator has no incremental build. 
 
 By default Verilator joins its generated files into as many compile units as there are build jobs. A one-line change then recompiles a whole unit, and a copy built with another job count than ``make test`` shares no unit with it. ``dv/tb_fce.f`` therefore passes ``--output-groups 0``, which keeps each generated file its own compile unit. The unit testbenches still join their files.
 
-The unmutated copy is taken from the tree's own build in ``build/sim/`` (``run.py --reuse-tree``, set by both make targets) when that build is newer than every source it was verilated from, those sources equal the run's snapshot, and its files are compiled one by one. In CI, ``make test`` has just built ``tb_fce`` that way, so the run verilates it only for the mutants. Any other testbench is built anew in ``build/mutants/base/``.
+The unmutated copy is taken from the tree's own build in ``build/sim/`` (``run.py --reuse-tree``, set by both make targets) when that build is newer than the ``Makefile`` and every source under ``rtl/`` and ``dv/``. In CI, ``make test`` has just built ``tb_fce`` that way, so the run verilates it only for the mutants. Any other testbench is built anew in ``build/mutants/base/``.
 
 We measured on the shared host with about twenty other jobs running, so the times are long and only their ratios carry over.
 
@@ -686,6 +693,18 @@ We measured on the shared host with about twenty other jobs running, so the time
    * - ``tb_frag``, one mutant (M24 to M26), cache filled
      - 62 to 106 s
      - ``make mutants``
+   * - ``tb_parser``, unmutated copy, from the cache
+     - 14 s
+     - ``make mutants-check MUTANT_UNITS=parser``
+   * - ``tb_parser``, one mutant (M01 to M04, M32)
+     - 18 to 143 s
+     - ``make mutants-check MUTANT_UNITS=parser``
+   * - ``tb_fce``, unmutated copy, from the shared cache
+     - 1,217 s
+     - ``make mutants MUTANT_UNITS="hash registers"``
+   * - ``tb_fce``, one mutant (M05, M06, M28 to M30), two at a time
+     - 602 to 641 s
+     - ``make mutants MUTANT_UNITS="hash registers"``
    * - ``tb_fce``, verilation alone (CPU time)
      - about 9 min
      - ``make mutants``
@@ -731,7 +750,7 @@ The normal ``tb_fce`` build was not timed end to end in both forms. Under the lo
 Results
 ~~~~~~~
 
-The table has 28 rows, and every row's line is still in its file. The register rows found theirs by text after ``cal_regs`` gained its registered read data (M28 now at line 298, M29 at 197, M30 at 178). The miss tracker and fragment table rows were run with ``make mutants`` on RTL of those units that is still current, and the parser rows likewise. The flow cache rows were run just before the install buffer and skid compare changes in ``cal_flow_cache`` and ``cal_cache_view``, and the rule search and update controller rows before the changes to ``cal_search_probe``, ``cal_update_ctrl`` and ``cal_update_reloc``, so these thirteen rows (M07 to M11 and M15 to M22) must be run again.
+The table has 30 rows, and every row's line is still in its file. The register rows found theirs by text after ``cal_regs`` gained its registered read data (M28 now at line 298, M29 at 197, M30 at 178). The miss tracker and fragment table rows were run with ``make mutants`` on RTL of those units that is still current. The parser rows, M32 among them, passed ``make mutants-check MUTANT_UNITS=parser`` on the current RTL. The flow cache rows M07 to M11 were run just before the install buffer and skid compare changes in ``cal_flow_cache`` and ``cal_cache_view``, and the rule search and update controller rows before the changes to ``cal_search_probe``, ``cal_update_ctrl`` and ``cal_update_reloc``, so these thirteen rows (M07 to M11 and M15 to M22) are recorded from older RTL. ``.ci/run`` runs them again on every landing.
 
 .. list-table::
    :header-rows: 1
@@ -744,8 +763,8 @@ The table has 28 rows, and every row's line is still in its file. The register r
      - Not run
      - Test
    * - parser
-     - 4
-     - 4
+     - 5
+     - 5
      - 0
      - 0
      - ``parser_unit_seed2``
@@ -756,8 +775,8 @@ The table has 28 rows, and every row's line is still in its file. The register r
      - 0
      - ``fce_profiles``
    * - flow cache
-     - 5
-     - 5
+     - 6
+     - 6
      - 0
      - 0
      - ``cache_random_seed1``, ``cache_scrub_seed11``
@@ -792,14 +811,15 @@ The table has 28 rows, and every row's line is still in its file. The register r
      - 0
      - ``fce_reset``
 
-The hash and register rows were planted in copies of ``rtl/`` and built with the ``make`` rule of ``run.py``, two at a time, and their tests were run with the plusargs of ``dv/tests.list``. The unmutated ``tb_fce`` was not rebuilt for them, and both tests passed on the same RTL in the last ``.ci/run``, in 13.9 s and 11.5 s.
+The hash and register rows were run with ``make mutants MUTANT_UNITS="hash registers" MUTANT_JOBS=2 MUTANT_BUILD_JOBS=2`` on a host with a load of about 8 on its 8 cores. The unmutated ``tb_fce`` was built in 1,217 s from the shared compiler cache, and ``fce_profiles`` and ``fce_reset`` passed on it in 14.5 s and 15.3 s. The run used the testbench from before its build was split into one class a test file, so these rows have not been run on the current ``tb_fce``.
 
-- M05 (``cal_hash``, the RSS output stage loads only while the pipeline holds) is killed in 11 s by ``hash_users_bounded`` in ``cal_hash_sva``.
+- M05 (``cal_hash``, the RSS output stage loads only while the pipeline holds) is killed in 13 s by ``hash_users_bounded`` in ``cal_hash_sva``.
 - M06 (``cal_hash``, a 4-tuple RSS input hashed with zero ports and a 2-tuple input with its ports) is killed in 13 s by the RSS queue check against the model.
-- M28 (``cal_regs``, every write loads the rule index and group) is killed in 1 s by ``apb_staging_agree`` in ``cal_regs_apb_sva``.
-
+- M28 (``cal_regs``, every write loads the rule index and group) is killed at once by ``apb_staging_agree`` in ``cal_regs_apb_sva``.
 - M29 (the counter block dropped from the local decode) is killed in 5 s by ``regs_counter_read_accepted`` in ``cal_regs_sva``.
 - M30 (the prescale select inverted) is killed in 1 s by a register read check of the test.
+
+Each copy took 602 to 641 s to build, of which about ten minutes of CPU was the verilation, and the run took 3,113 s in all.
 
 Every row of the table is now killed, except M25, which eqy proves equivalent.
 
@@ -807,35 +827,64 @@ Survivors
 ~~~~~~~~~
 
 - M12 (miss tracker, ``free_enable`` stuck at 1) survived the earlier tests, because every result stays right. With the enable stuck, an offered free entry is withdrawn in the next cycle whenever no alloc takes it, so with one entry left a miss at D can wait a cycle for nothing. ``tb_tracker`` now checks that an offer stays, with the same entry, until an alloc takes it, and that an entry free for more than three cycles is on offer. The new test ``tracker_last_entry`` holds 31 of the 32 entries with slow searches and sends the next miss after a longer idle gap each round.
+- M31 (scrub, ``active_q`` set instead of cleared when the last row is read) survived ``cache_random_seed1``, which starts no scrub. The row now names ``cache_scrub_seed11``, as M08 and M10 do, and the testbench's cycle watchdog kills the mutant (no result for 20,000 cycles with two headers outstanding).
 - M25 (fragment ranges, the slot of a new range taken from ``count[3:0]`` instead of ``count[2:0]``) is proved equivalent by eqy. The write sits under ``count < 8``, so bit 3 of the count is zero and both slices give the same slot.
 
 CI share
 ~~~~~~~~
 
-``.ci/run`` runs ``make mutants-check`` on the parser, rule search, update controller, flow cache, miss tracker and fragment table, 23 rows in all. Each of them must be killed, or proved equivalent by eqy. A survivor whose note names the missing stimulus is reported KNOWN. The proof of M25 runs in every CI run and fails its row when it takes longer than 20 minutes, which it came within four minutes of on the busy host.
+``.ci/run`` runs ``make mutants-check`` on every unit, all 30 rows. Each of them must be killed, or proved equivalent by eqy. A survivor whose note names the missing stimulus is reported KNOWN. The proof of M25 runs in every CI run and fails its row when it takes longer than 20 minutes, which it came within four minutes of on the busy host. The hash and register rows joined once they had passed the run above.
 
-The hash and register rows (M05, M06, M28 to M30) stay out of CI. Each of them verilates ``tb_fce`` anew, at 572 s of CPU on one thread, so the five need about 48 minutes of CPU before any compile. At ``MUTANT_JOBS=4`` that is two rounds of about ten minutes each, twice the ten minutes that CI can add to its 45. With five jobs it would be one round, but a mutant that reaches ``Vtb_fce_tb_fce__16.cpp`` adds about fourteen minutes of compile. We did not measure ``make mutants-check MUTANT_UNITS="hash registers"``. The shared host ran at three times its core count, so a figure from it would not carry over to CI, and the copies were built two at a time to keep its load down. Rows of the largest testbench now start first, so that adding these units later does not leave their verilations at the end of the run.
+We have not run ``make mutants-check`` of all units in one pass. Its time in CI is estimated from the measured parts below, as the sum of the rows' build and test times spread over ``MUTANT_JOBS=4``. The unmutated copies come from the compiler cache or from the ``make test`` build, in 14 to 62 s each where measured.
 
-The time of the added mutants was not measured end to end. A ``make mutants-check`` run of the flow cache, miss tracker and fragment table was started and then stopped to leave the host to the table runs, and the figures above come from those runs. The ``make mutants`` run of the same three units (11 rows, ``MUTANT_JOBS=3``, empty cache) took 5,003 s on the busy host, 3,432 s of it in the unmutated ``tb_frag`` build. A ``make mutants-check`` run of the fragment table alone, with the cache filled, took 263 s and passed its three rows. In CI the eleven added rows cost about three more rounds of mutant builds at ``MUTANT_JOBS=4``. Because ``.ci/run`` shares the compiler cache with ``make test``, the unmutated copies in CI should mostly come from the cache, as the 62-second ``tb_tracker`` build did. This has not been measured in a full CI run.
+.. list-table::
+   :header-rows: 1
+   :widths: 40 30 30
+
+   * - Rows
+     - Build and test time
+     - Measured by
+   * - hash and registers (5)
+     - 602 to 641 s each
+     - ``make mutants MUTANT_UNITS="hash registers"``
+   * - parser (5)
+     - 267 s for the five, two at a time
+     - ``make mutants-check MUTANT_UNITS=parser``
+   * - flow cache (6)
+     - 220 to 658 s each, 2,860 s in all
+     - ``make mutants``, M31 from its first build
+   * - miss tracker (3)
+     - 400 to 548 s each
+     - ``make mutants``
+   * - fragment table (3)
+     - 62 to 108 s each, and 248 to 946 s for the eqy proof of M25
+     - ``make mutants``, ``make mutants-prove``
+   * - rule search and update controller (8)
+     - not recorded
+     - none, taken as 500 s each for the estimate
+
+The hash and register rows add about 3,160 s of work, so 13 to 22 minutes at four rows at once, depending on how the fifth of them overlaps the unit rows. With every unit the total comes to about 12,800 s of work, or about 53 minutes of ``make mutants-check`` at four rows at once. The eight rule search and update controller rows are a guess in this sum, and the other figures were taken on a host loaded with other builds, so CI on an idle host should be faster. In CI the rows of ``tb_fce`` start first, so the five take the first four workers and the fifth runs beside the unit rows.
 
 Coverage
 --------
 
-``make coverage`` builds every testbench of ``dv/tests.list`` once with ``--coverage-line --coverage-user --coverage-toggle`` in ``build/coverage/``, runs its tests with the same pass rule as ``make test``, merges the data files with ``verilator_coverage --write`` and reports from ``build/coverage/merged.dat``. ``COVERAGE_FLAGS=--no-toggle`` leaves toggle coverage out and ``TESTS`` selects tests as for ``make test``. The files under ``dv/`` are marked ``coverage_off`` in a Verilator configuration file, so only the RTL gets line, branch and toggle points, while the cover properties and covergroups of the bound checkers are still counted. The run stays within ``COVERAGE_JOBS`` (3) cores:
+``make coverage`` builds every testbench of ``dv/tests.list`` once with ``--coverage-line --coverage-user --coverage-toggle`` in ``build/coverage/``, runs its tests with the same pass rule as ``make test``, merges the data files with ``verilator_coverage --write`` into ``build/coverage/merged.dat`` and reports from it. ``COVERAGE_FLAGS=--no-toggle`` leaves toggle coverage out and ``TESTS`` selects tests as for ``make test``. The files under ``dv/`` are marked ``coverage_off`` in a Verilator configuration file, so only the RTL gets line, branch and toggle points, while the cover properties and covergroups of the bound checkers are still counted. The run stays within ``COVERAGE_JOBS`` (3) cores:
 
-* ``tb_fce`` is built first, on all but one core, while the unit testbenches build and run one at a time on the remaining core;
-* each testbench's tests start as soon as it is built, longest first once a run has recorded their times;
+* ``tb_fce`` is built first, on all but one core, while the unit testbenches build one at a time on the remaining core;
+* every test takes one core and starts as soon as its testbench is built and a core is free, longest first once a run has recorded their times;
 * the instrumented testbenches are compiled at ``-O1``, except ``tb_frag`` at ``-O0``, and the rules of ``dv/sim_opt.mk`` still apply, so the stimulus file of ``tb_fce`` is compiled at ``-O0``.
 
 ``tb_frag`` is the exception because its model is one large C++ file, which had not finished compiling after 40 minutes at ``-O1`` on the loaded host, while its tests are short. The parser and rule search benches must stay optimized, as their tests run one to two orders of magnitude longer at ``-O0`` (``parser_unit_seed2`` ran for more than 13 minutes against 3.7 seconds in ``make test``).
 
-The data of a test that passes, or that fails and is listed in ``dv/known_failures.txt``, is merged. The report begins with one line per test that names its data file and says whether it was merged. A test that fails otherwise, passes without writing a data file, or was selected and not run fails the run, and its data is left out. A known failure that ends in ``$stop`` writes no data file, and the report says so. ``--report-only`` merges the data of the tests recorded so far and reports it, and ``--work`` selects another build folder. ``--resume`` keeps the results already recorded in the build folder, runs only the selected tests that have not passed, and reuses a built testbench whose recorded Verilator command has the same coverage flags, naming any source that changed after that build. ``--merge <folder>`` adds the tests of an earlier run that the current run did not repeat, so new tests can be measured without running the whole regression again. The merged report then requires every test of ``dv/tests.list``.
+The data of a test that passes, or that fails and is listed in ``dv/known_failures.txt``, is merged. The report begins with one line per test that names its data file and says whether it was merged. A test that fails otherwise, passes without writing a data file, or was selected and not run fails the run, and its data is left out. A known failure that ends in ``$stop`` writes no data file, and the report says so. ``--report-only`` merges the data of the tests recorded so far and reports it, and ``--work`` selects another build folder. ``--resume`` keeps the results already recorded in the build folder, runs only the selected tests that have not passed, and reuses a built testbench whose recorded Verilator command has the same coverage flags and which is newer than every source under ``rtl/`` and ``dv/``. ``--merge <folder>`` adds the tests of an earlier run that the current run did not repeat, so new tests can be measured without running the whole regression again. The merged report then requires every test of ``dv/tests.list``.
 
 The report fails when the merged data file is incomplete. Every line must parse as a coverage point, and when the top level was run, each of the nine units of ``cal_fce`` must have line, branch and toggle points and the cover module must have cover property and covergroup points. With ``--toggle`` (the default) every merged test must come from a build whose recorded Verilator command has ``--coverage-toggle``.
 
 A unit is a group of RTL files (``cal_parser*``, ``cal_hash*``, ``cal_flow_cache`` and ``cal_cache_*``, ``cal_miss_tracker`` and ``cal_tracker_*``, ``cal_rule_search`` and ``cal_search_*``, ``cal_update_*``, ``cal_frag_*``, ``cal_regs``, ``cal_result_arb``, ``cal_fce``, the RAM and reset wrappers, and ``cal_pkg``). The instances of one module are merged. A line counts as covered when a line point that spans it was hit, and a branch is every ``if``, ``else``, ``case`` and conditional operator arm. A unit passes at 90% of both. A toggle bit counts as covered when it has both risen and fallen. Toggle coverage has no target. Verilator leaves out of toggle coverage every signal or array of more than 256 bits (its ``--coverage-max-width`` default), which includes the header, key and parser result buses and the RAM arrays.
 
-The report lists the five largest uncovered blocks of each unit, and ``build/coverage/uncovered.txt`` every uncovered block and branch and every signal with bits that did not toggle both ways. An exclusion is a ``file:lines`` entry in ``dv/cover_unreachable.txt`` with its reason, and the report prints it as EXCLUDED. Each cover point is printed on its own line with its count from the merged file, as HIT, MISS or UNREACHABLE.
+The report lists the five largest uncovered blocks of each unit. ``verilator_coverage --annotate --annotate-points --annotate-min 1`` copies every source that has an unhit point into ``build/coverage/annotated/``, with each point under its line and its count, and marks the unhit lines with ``%``. The exclusions of ``dv/cover_unreachable.txt`` apply to the report and not to these copies. An exclusion is a ``file:lines`` entry in ``dv/cover_unreachable.txt`` with its reason, and the report prints it as EXCLUDED. Each cover point is printed on its own line with its count from the merged file, as HIT, MISS or UNREACHABLE.
+
+We checked this form of the report on the four RAM wrapper tests alone (``make coverage TESTS='^ram_wrappers' COVERAGE_JOBS=2``). It gives the wrappers 100% of 33 lines, 100% of 22 branches and 81.8% of 6,108 toggle bits, the same figures as the earlier form of the report on the same data files. The whole regression has not been run with it.
 
 Coverage results
 ~~~~~~~~~~~~~~~~
