@@ -140,8 +140,10 @@ function automatic frag_datagram_t frag_split(input cal_frame_t frame, input bit
   offset = 0;
   for (int piece = 0; piece < pieces; piece++) begin
     int payload;
-    if (frag_short) payload = piece == pieces - 1 ? $urandom_range(47, 0) : 8 * frag_short_units();
-    else payload = piece == pieces - 1 ? $urandom_range(160, 48) : 8 * $urandom_range(20, 6);
+    if (frag_short && (piece == pieces - 1)) payload = $urandom_range(47, 0);
+    else if (frag_short) payload = 8 * frag_short_units();
+    else if (piece == pieces - 1) payload = $urandom_range(160, 48);
+    else payload = 8 * $urandom_range(20, 6);
     datagram.offsets.push_back(offset);
     datagram.payloads.push_back(payload);
     offset += payload / 8;
@@ -487,9 +489,11 @@ task automatic test_frag_zipf();
   for (int index = 0; index < headers; index++) begin
     int gap;
     int flow;
+    int draw;
     gap  = traffic.next_gap();
     flow = traffic.next_flow();
-    if ($urandom_range(99) < 6 && pieces.size() < 12) begin
+    draw = $urandom_range(99);
+    if ((draw < 6) && (pieces.size() < 12)) begin
       frag_datagram_t datagram;
       int order[$];
       frag_wait_room(FragParkBudget - 8);
@@ -502,11 +506,13 @@ task automatic test_frag_zipf();
     end else begin
       send_frame(traffic_frame(traffic, flow), 0, gap);
     end
-    if (pieces.size() != 0 && $urandom_range(99) < 25) begin
-      send(pieces.pop_front(), 0, 0);
-      if (pieces.size() == 0) begin
-        foreach (claims[claim]) frag_unclaim(claims[claim]);
-        claims.delete();
+    if (pieces.size() != 0) begin
+      if ($urandom_range(99) < 25) begin
+        send(pieces.pop_front(), 0, 0);
+        if (pieces.size() == 0) begin
+          foreach (claims[claim]) frag_unclaim(claims[claim]);
+          claims.delete();
+        end
       end
     end
   end
@@ -530,7 +536,8 @@ task automatic test_frag_tunnel();
     cal_frame_t frame;
     frame = default_frame();
     frame.outer = random_level(30, 0);
-    frame.tunnel = $urandom_range(1) ? TUNNEL_VXLAN : TUNNEL_NVGRE;
+    if ($urandom_range(1) != 0) frame.tunnel = TUNNEL_VXLAN;
+    else frame.tunnel = TUNNEL_NVGRE;
     frame.vni = 24'($urandom());
     frame.inner = random_level(50, 50);
     frame.inner.tags = $urandom_range(1);
