@@ -614,6 +614,8 @@ M01 to M30 came from the first draw. M23 and M27 left with their lines, and M31 
 
 ``MUTANT_JOBS`` rows run at once, each build with ``MUTANT_BUILD_JOBS`` compile jobs, and ``MUTANT_WORK`` names the work folder, so that runs of different units can go side by side.
 
+The current form of ``run.py`` has run ``make mutants-check MUTANT_UNITS=parser``, ``make mutants MUTANT_IDS=M31`` and the hash and register rows. ``make mutants-prove`` has not been run with it.
+
 A survivor gets a new test or an equivalence proof by eqy. ``run.py`` writes the eqy script into the copy: ``read_slang`` of the unmutated and the mutated module, and strategy ``sat`` at depth 5. At most two survivors may be waived, each with a reason in its note, and none is.
 
 Build cost
