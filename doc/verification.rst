@@ -35,6 +35,10 @@ Testbench
 
 The monitor samples the ports at every clock edge. In one edge it handles, in this order, a header acceptance, a result transfer and a completed APB access. A register write that completes in the cycle of an acceptance therefore reaches the model after that header, which is the sampling rule of the specification. The same holds for a rule command at its update point and for an RSS commit.
 
+Each file in ``dv/tb/tests/`` is compiled as a class of its own inside ``tb_fce``, declared by one ``CAL_TESTS`` line in ``tb_fce.sv`` that names the class it extends (``cal_tests_common``, or the class of a file whose helpers it calls). A test is a task of its class, and one ``CAL_RUN`` line in the ``+test=`` dispatch creates the class and calls the task. A new test therefore takes a file and one ``CAL_TESTS`` line, or one task in an existing file, plus its ``CAL_RUN`` line. The classes keep the tests out of one process, which is what made the testbench slow to build (see Build time below).
+
+A random draw (``$urandom``, ``$urandom_range``, a method of ``cal_random`` or a function that calls one) must not sit in an operand of ``&&``, ``||`` or ``?:``. Such an operand may or may not be evaluated depending on how Verilator lowers it, and a coverage build lowers it differently, so the stimulus would depend on the build. A draw that is made only under a condition is placed in an ``if`` of its own. The testbench, the model, the bus-functional models and the unit testbenches follow this rule, except ``dv/tb/tests/cal_test_frag.svh`` (lines 118, 434, 447 and 475) and ``dv/unit/frag/tb_frag.sv`` (lines 743, 801 and 983), which still have to be changed.
+
 Reference model
 ~~~~~~~~~~~~~~~
 
@@ -95,6 +99,48 @@ Port assertions
 * An accepted handle is not already open, and a transferred result belongs to an open handle.
 * ``hdr_ready``, ``res_valid`` and ``pready`` are low while ``rst_n`` is low.
 * APB setup is followed by access, and the request holds while ``pready`` is low.
+
+Build time
+~~~~~~~~~~
+
+Verilator inlines a task into every caller, and ``/* verilator no_inline_task */`` cannot keep apart a task that uses the testbench's own variables. When every test was a task of ``tb_fce`` called from one ``initial`` block, the inlined stimulus became one coroutine of about 330,000 lines of C++. Its ``--stats`` report gave 454 of the 500 seconds of verilation to the gate pass (``076_gate``), whose cost on one process grows much faster than the size of the process. As classes, the tests are methods that Verilator and gcc handle one by one, and the helpers of ``tb_fce.sv`` are inlined into each test instead of into one process.
+
+The other large function was the design's combinational evaluation (``_nba_comb``, 18,000 lines in one function), which took about 14 minutes at ``-Os``. ``dv/tb_fce.f`` and ``dv/tb_frag.f`` therefore cut generated functions at 2,000 statements and files at 8,000 (``--output-split-cfuncs``, ``--output-split``), and keep one compile unit a generated file (``--output-groups 0``). ``tb_frag`` still runs every test from one ``initial`` block, whose coroutine of 229,000 lines fills the first generated file of its root. ``dv/sim_opt.mk`` compiles that file at ``-O0``, as it does the test classes of ``tb_fce``.
+
+We timed the verilation and the C++ compile separately with ``/usr/bin/time -v``. The verilation is the Makefile's command with ``--cc --exe --main`` in place of ``--binary``, which would also start the compile, and ``--stats``. The compile is ``make -j 2 -C <folder> -f V<tb>.mk -f dv/sim_opt.mk``, which is what ``--binary`` runs. Both used ``-j 2`` and ``OBJCACHE=ccache`` with an empty cache, except the mutant copies, which found the cache of their unmutated build. The host was shared with layouts and other builds at a load average of 8 to 11 on 8 cores, so the wall times are long, and the CPU times (user and system) are the figures that carry over. Before means the tree before the tests became classes.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 40 30 30
+
+   * - Step, ``-j 2``
+     - Before
+     - After
+   * - ``tb_fce`` verilation
+     - 490 s of CPU, 8 min 21 s
+     - 33 s of CPU, 30 s
+   * - ``tb_fce`` C++ compile, empty cache
+     - about 1,020 s of CPU (80 files)
+     - 760 s of CPU, 6 min 23 s (220 files)
+   * - ``tb_fce`` M05 copy, verilation and compile
+     - 490 s of CPU before its first compile
+     - 35 s and 17 s of CPU, 34 s and 11 s (2 files compiled)
+   * - ``tb_frag`` verilation
+     - 27 s of CPU, 26 s
+     - 24 s of CPU, 23 s
+   * - ``tb_frag`` C++ compile, empty cache
+     - stopped after 20 min, see below
+     - 151 s of CPU, 1 min 17 s (30 files)
+   * - ``tb_frag`` M24 copy, verilation and compile
+     -
+     - 28 s and 9 s of CPU, 27 s and 6 s (1 file compiled)
+
+Notes on the figures:
+
+* The first compile of the earlier ``tb_fce`` left out ``dv/sim_opt.mk``, so its stimulus file was built at ``-Os``. We stopped it after 30 minutes, when that file had taken 1,718 s of CPU and the other 79 files about 890 s. The same file at ``-O0``, as ``dv/sim_opt.mk`` builds it, then took 128 s, which gives the 1,020 s above.
+* The earlier ``tb_frag`` compiled its test process at ``-Os``. We stopped that compile after 20 minutes, when the other 19 files had taken 111 s of CPU and the file of the test process about 20 minutes of CPU without finishing.
+* A mutant copy was made by copying ``rtl/``, ``dv/`` and the Makefile and applying one row of ``dv/mutants/mutants.tsv`` (M05 in ``cal_hash``, M24 in ``cal_frag_table``). It was built with the same two commands and the cache of its unmutated build, as ``make mutants`` does. M05 changes 2 of the 220 generated files of ``tb_fce`` and M24 one of the 30 of ``tb_frag``.
+* We could not time the builds on 8 free cores. The largest file of the new ``tb_fce`` (the model class, 27,000 lines) compiles in 17 s, so 8 jobs should need about 95 s for the 760 s of compile, and the whole build about two and a half minutes. That is an estimate and remains to be measured.
 
 Traffic model
 -------------
@@ -614,7 +660,7 @@ Build cost
 
 Every copy is verilated on its own, because Verilator has no incremental build. The generated C++ goes through ccache (``OBJCACHE=ccache``), so a file that Verilator writes the same in two copies is compiled once, and only the files that hold the mutated module are compiled again. ``.ci/run`` installs ccache and points ``make test`` and the mutants at one cache in ``build/ccache``. ``run.py --no-cache`` turns it off.
 
-By default Verilator joins its generated files into as many compile units as there are build jobs. A one-line change then recompiles a whole unit, and a copy built with another job count than ``make test`` shares no unit with it. ``dv/tb_fce.f`` therefore passes ``--output-groups 0``, which keeps each generated file its own compile unit. The unit testbenches still join their files.
+By default Verilator joins its generated files into as many compile units as there are build jobs. A one-line change then recompiles a whole unit, and a copy built with another job count than ``make test`` shares no unit with it. ``dv/tb_fce.f`` and ``dv/tb_frag.f`` therefore pass ``--output-groups 0``, which keeps each generated file its own compile unit. The other unit testbenches still join their files.
 
 The unmutated copy is taken from the tree's own build in ``build/sim/`` (``run.py --reuse-tree``, set by both make targets) when that build is newer than every source it was verilated from, those sources equal the run's snapshot, and its files are compiled one by one. In CI, ``make test`` has just built ``tb_fce`` that way, so the run verilates it only for the mutants. Any other testbench is built anew in ``build/mutants/base/``.
 
@@ -651,47 +697,13 @@ We measured on the shared host with about twenty other jobs running, so the time
    * - ``tb_frag``, one mutant (M24 to M26), cache filled
      - 62 to 106 s
      - ``make mutants``
-   * - ``tb_fce``, verilation alone (CPU time)
-     - about 9 min
-     - ``make mutants``
    * - eqy proof of M25
      - 248 to 946 s
      - ``make mutants-prove``, ``make mutants``
 
 A mutant of ``tb_cache`` or ``tb_tracker`` still costs about half of a full build, while a ``tb_frag`` mutant builds in one or two minutes. The cost depends on how many generated files the mutated module reaches.
 
-For ``tb_fce`` we measured the hash and register copies on the same shared host, with a load of 20 to 30 on its 8 cores:
-
-.. list-table::
-   :header-rows: 1
-   :widths: 60 40
-
-   * - Step
-     - Measured
-   * - Verilation of ``tb_fce``, M05 copy (Verilator's own report)
-     - 572 s of CPU on one thread
-   * - Verilation of ``cal_fce`` alone, same options
-     - 26 s of CPU
-   * - Generated C++ of ``tb_fce``
-     - 73 files, 80 MB
-   * - Files that differ from the unmutated build, M05 (``cal_hash``)
-     - 2 of 73, no header
-   * - Files that differ from M05, M06 (``cal_hash``) and M28 (``cal_regs``)
-     - 4 and 3 of 73, no header
-   * - Compile of the M05 copy, no unit of it in the cache, ``-j 2``
-     - 3,315 s, 1,366 s of CPU
-   * - Compile of ``Vtb_fce_tb_fce__16.cpp`` at ``-Os``, within the above
-     - about 14 min of CPU
-   * - M06 copy, objects built 2 minutes after its verilation
-     - 75, with ``Vtb_fce_tb_fce__3.cpp`` and ``__16.cpp`` still compiling
-   * - M06 and M28 copies, rest of the compile and link once ``__16.cpp`` was in the cache
-     - 3 s each
-   * - M29 and M30 copies, whole build with the cache filled (load about 15)
-     - 878 s and 866 s, of which 59 s and 44 s compile and link
-
-With one compile unit a file, a mutant of ``cal_hash`` or ``cal_regs`` recompiles two to four files and links. The verilation is the cost that remains. Almost all of it is the testbench (the reference model, the traffic generator and the inlined test tasks), which is the same in every copy, but Verilator cannot keep it apart from the design without a hierarchical or library build, which we have not tried. Every hash and register mutant therefore costs about ten minutes of one core before its first compile. The one generated file that holds the whole combinational evaluation (``Vtb_fce_tb_fce__16.cpp``, 18,000 lines) alone takes about 14 minutes at ``-Os``. A mutant that reaches it pays that too, and a copy that starts before the cache holds it compiles it again. ``--output-split-cfuncs`` would cut that function into pieces, which we have not measured.
-
-The normal ``tb_fce`` build was not timed end to end in both forms. Under the load above, the build with joined files (``-j 3``) was stopped after 37 minutes of compiling, with 22 files still in one compiler process, while the build of the M05 copy with one unit a file had compiled all but that one large file after 25 minutes at ``-j 2`` and ended after 55 minutes.
+These figures were taken before the build changes described under Build time above. A ``tb_fce`` copy then spent 572 s of CPU in verilation, and the file of its combinational evaluation (one function of 18,000 lines) took about 14 minutes at ``-Os``. The times of both testbenches since then, and of one mutant copy of each, are given there.
 
 Results
 ~~~~~~~
@@ -779,7 +791,7 @@ CI share
 
 ``.ci/run`` runs ``make mutants-check`` on the parser, rule search, update controller, flow cache, miss tracker and fragment table, 23 rows in all. Each of them must be killed, or proved equivalent by eqy. A survivor whose note names the missing stimulus is reported KNOWN. The proof of M25 runs in every CI run and fails its row when it takes longer than 20 minutes, which it came within four minutes of on the busy host.
 
-The hash and register rows (M05, M06, M28 to M30) stay out of CI. Each of them verilates ``tb_fce`` anew, at 572 s of CPU on one thread, so the five need about 48 minutes of CPU before any compile. At ``MUTANT_JOBS=4`` that is two rounds of about ten minutes each, twice the ten minutes that CI can add to its 45. With five jobs it would be one round, but a mutant that reaches ``Vtb_fce_tb_fce__16.cpp`` adds about fourteen minutes of compile. We did not measure ``make mutants-check MUTANT_UNITS="hash registers"``. The shared host ran at three times its core count, so a figure from it would not carry over to CI, and the copies were built two at a time to keep its load down. Rows of the largest testbench now start first, so that adding these units later does not leave their verilations at the end of the run.
+The hash and register rows (M05, M06, M28 to M30) stay out of CI. They were left out when each of them verilated ``tb_fce`` anew at 572 s of CPU on one thread and could reach the 14-minute file of the combinational evaluation. A copy of M05 now builds in 35 s of verilation and 17 s of compile (Build time above), but ``make mutants-check MUTANT_UNITS="hash registers"`` has not been timed. Rows of the largest testbench start first, so that adding these units later does not leave their verilations at the end of the run.
 
 The time of the added mutants was not measured end to end. A ``make mutants-check`` run of the flow cache, miss tracker and fragment table was started and then stopped to leave the host to the table runs, and the figures above come from those runs. The ``make mutants`` run of the same three units (11 rows, ``MUTANT_JOBS=3``, empty cache) took 5,003 s on the busy host, 3,432 s of it in the unmutated ``tb_frag`` build. A ``make mutants-check`` run of the fragment table alone, with the cache filled, took 263 s and passed its three rows. In CI the eleven added rows cost about three more rounds of mutant builds at ``MUTANT_JOBS=4``. Because ``.ci/run`` shares the compiler cache with ``make test``, the unmutated copies in CI should mostly come from the cache, as the 62-second ``tb_tracker`` build did. This has not been measured in a full CI run.
 
@@ -790,7 +802,7 @@ Coverage
 
 * ``tb_fce`` is built first, on all but one core, while the unit testbenches build and run one at a time on the remaining core;
 * each testbench's tests start as soon as it is built, longest first once a run has recorded their times;
-* the instrumented testbenches are compiled at ``-O1``, except ``tb_frag`` at ``-O0``, and the rules of ``dv/sim_opt.mk`` still apply, so the stimulus file of ``tb_fce`` is compiled at ``-O0``.
+* the instrumented testbenches are compiled at ``-O1``, except ``tb_frag`` at ``-O0``, and the rules of ``dv/sim_opt.mk`` still apply, so the test classes of ``tb_fce`` and the test process of ``tb_frag`` are compiled at ``-O0``.
 
 ``tb_frag`` is the exception because its model is one large C++ file, which had not finished compiling after 40 minutes at ``-O1`` on the loaded host, while its tests are short. The parser and rule search benches must stay optimized, as their tests run one to two orders of magnitude longer at ``-O0`` (``parser_unit_seed2`` ran for more than 13 minutes against 3.7 seconds in ``make test``).
 

@@ -209,7 +209,7 @@ Each line is a missed target, a failing test, an unbuilt feature or a known weak
 - The reference model leaves two fragment points to the tests to avoid, because the specification does not settle them: whether a first fragment with a parser exception records its byte range when it fails a range check elsewhere in its series, and whether a last fragment that ends below a recorded range is refused.
 - ``make coverage`` has not completed on this release. On the loaded host the instrumented ``tb_fce`` had not finished compiling after 85 minutes, and ``tb_search``, ``tb_tracker`` and the RAM and parser model benches were not built, so the figures cover 36 of 97 tests. The update controller misses the 90% target (85.6% of lines, 85.1% of branches) because its relocation paths are reached only by ``tb_search``, and 55 cover bins are unhit because their tests did not run. The four cover points left open by the previous run are now hit. Toggle coverage is measured only for the units of the cache, fragment table and parser benches.
 - ``make formal`` proves the merge pool on slots 0 to 7 only (the proof over all 64 slots timed out after 600 s) and the miss tracker to depth 8 only.
-- The hash and register rows of the mutation table (M05, M06, M28 to M30) are killed by their tests but stay out of CI, because each verilates ``tb_fce`` anew (572 s of CPU on one thread) and the five together would add about twenty minutes at ``MUTANT_JOBS=4``, twice the time that CI can spare. ``make mutants-check MUTANT_UNITS="hash registers"`` has not been timed. Rows M07 to M11 and M15 to M22 were recorded before the last flow cache, rule search and update controller changes, and CI runs them again on every landing. M23 left the table because the fragment table line it changed is gone. The table was first committed after its runs had started, although it was drawn before them.
+- The hash and register rows of the mutation table (M05, M06, M28 to M30) are killed by their tests but stay out of CI. They were left out when each copy spent 572 s of CPU verilating ``tb_fce``. A copy of M05 now builds in 35 s of verilation and 17 s of compile, but ``make mutants-check MUTANT_UNITS="hash registers"`` has not been timed. Rows M07 to M11 and M15 to M22 were recorded before the last flow cache, rule search and update controller changes, and CI runs them again on every landing. M23 left the table because the fragment table line it changed is gone. The table was first committed after its runs had started, although it was drawn before them.
 - The install buffer of ``cal_flow_cache`` keeps four 328-bit keys (1,312 flops) and four key compares. They hold the only copy of a waiting miss key in the cache, so removing them needs a read port on the rule search's miss key file or a key write port at D, which is an architecture change.
 - The relocation search in ``cal_update_reloc`` still hashes the low 2 bits of the other row of each of the four residents it reads per cycle. A store slot keeps only the high 9 bits of that row, because two slots of 370 bits fill the nineteen 2048 x 39 macros of a bank to one bit. Relocation moves are exercised in ``tb_search`` only, as the top-level rule tests placed every insert directly.
 - An APB master that drops an access while the engine is in reset can cause one spurious access in the first cycle after reset. ``doc/interface.rst`` requires the master to keep the access on the bus.
@@ -219,4 +219,5 @@ Each line is a missed target, a failing test, an unbuilt feature or a known weak
 - Re-own at D is tested only at the top level, because the cache unit testbench's tracker stand-in has no predecessors. Fills ahead of their install (coherence case 5) are checked only through later hits, because the write order is not visible at the ports.
 - In ``cal_regs`` the command valid towards the update controller is not gated by reset. The controller is held in the same reset, so nothing can act on it, but no check covers it.
 - ``syn/synth.py`` run on a unit alone ends with a failure for the missing reset synchronizer flops, which exist only in ``cal_fce``. Its figures are still printed.
-- ``tb_fce`` and ``tb_frag`` each take 10 to 15 minutes to build. For ``tb_fce`` most of it is the verilation of the testbench (572 s of CPU on one thread, against 26 s for the design alone) and the compile of one generated file that holds the whole combinational evaluation (``Vtb_fce_tb_fce__16.cpp``, about 14 minutes at ``-Os`` on a loaded host). CI shares one compiler cache between the test builds and the mutant copies, and ``tb_fce`` keeps one compile unit a generated file so that a mutant copy reuses every unchanged object.
+- The aim of building ``tb_fce`` and ``tb_frag`` from a clean tree in under 5 minutes on 8 cores, and a mutant copy in under 3 minutes, has not been checked on 8 free cores. On the shared host at ``-j 2``, ``tb_fce`` verilates in 33 s of CPU and compiles in 760 s of CPU (6 minutes 23 seconds), ``tb_frag`` in 24 s and 151 s, and a one-line mutant copy of either builds in under a minute (``doc/verification.rst``, Build time).
+- Seven statements still make random draws in operands of ``&&``, ``||`` or ``?:``, where a coverage build can draw differently from ``make test``: ``dv/tb/tests/cal_test_frag.svh`` lines 118, 434, 447 and 475, and ``dv/unit/frag/tb_frag.sv`` lines 743, 801 and 983.
