@@ -791,7 +791,7 @@ CI share
 
 ``.ci/run`` runs ``make mutants-check`` on the parser, rule search, update controller, flow cache, miss tracker and fragment table, 23 rows in all. Each of them must be killed, or proved equivalent by eqy. A survivor whose note names the missing stimulus is reported KNOWN. The proof of M25 runs in every CI run and fails its row when it takes longer than 20 minutes, which it came within four minutes of on the busy host.
 
-The hash and register rows (M05, M06, M28 to M30) stay out of CI. They were left out when each of them verilated ``tb_fce`` anew at 572 s of CPU on one thread and could reach the 14-minute file of the combinational evaluation. A copy of M05 now builds in 35 s of verilation and 17 s of compile (Build time above), but ``make mutants-check MUTANT_UNITS="hash registers"`` has not been timed. Rows of the largest testbench start first, so that adding these units later does not leave their verilations at the end of the run.
+The hash and register rows (M05, M06, M28 to M30) stay out of CI. They were left out when each of them verilated ``tb_fce`` anew at 572 s of CPU on one thread and could reach the 14-minute file of the combinational evaluation. A copy of M05 now builds in 35 s of verilation and 17 s of compile (Build time above). With the compiler cache of ``make test``, ``make mutants-check MUTANT_UNITS="hash registers" MUTANT_JOBS=1 MUTANT_BUILD_JOBS=2`` passed all five rows in 5 minutes 38 seconds (360 s of CPU) on the shared host, with each copy built in 43 to 55 s. ``.ci/run`` does not run these rows yet. Rows of the largest testbench start first, so that adding these units later does not leave their verilations at the end of the run.
 
 The time of the added mutants was not measured end to end. A ``make mutants-check`` run of the flow cache, miss tracker and fragment table was started and then stopped to leave the host to the table runs, and the figures above come from those runs. The ``make mutants`` run of the same three units (11 rows, ``MUTANT_JOBS=3``, empty cache) took 5,003 s on the busy host, 3,432 s of it in the unmutated ``tb_frag`` build. A ``make mutants-check`` run of the fragment table alone, with the cache filled, took 263 s and passed its three rows. In CI the eleven added rows cost about three more rounds of mutant builds at ``MUTANT_JOBS=4``. Because ``.ci/run`` shares the compiler cache with ``make test``, the unmutated copies in CI should mostly come from the cache, as the 62-second ``tb_tracker`` build did. This has not been measured in a full CI run.
 
