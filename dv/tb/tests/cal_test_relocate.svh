@@ -175,6 +175,9 @@ task automatic relocate_traffic();
       frame = relocate_flows[$urandom_range(relocate_flows.size() - 1)];
       if ($urandom_range(1) == 0) frame.outer.src_port = 16'($urandom_range(65535, 1024));
     end
+    // The round sends through the same queue, and a waiting send that wakes in the same cycle
+    // as this one can lose every time. This thread keeps the queue short to let it in.
+    while (u_hdr.items.size() > 4) @(posedge clk);
     send_frame(frame, 0, (packet % 31 == 30) ? 9 : 0);
     packet++;
   end
