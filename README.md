@@ -200,7 +200,8 @@ Each line is a missed target, a failing test, an unbuilt feature or a known weak
 - Every unit input has a minimum delay of 50 ps after the ideal clock edge, but the launching flop in the neighbouring unit sees the same clock tree latency as the capturing flop (about 180 to 215 ps in ``cal_regs``). The flow therefore repairs hold on nearly every input path. It inserted 1,701 hold buffers in ``cal_miss_tracker`` (6,107 endpoints, reset pins included), 299 in ``cal_regs`` and 84 in ``cal_result_arb``. These buffers are not needed at the top level and add cells to route. The minimum input delay of a unit should include that latency.
 - ``make gls`` needs about an hour on a shared host, because Verilator runs out of memory on the whole flattened netlist, so each unit is built as a library of its own. Only ``fce_line_rate`` has been run on the netlist.
 - Only the port checker ``cal_fce_sva`` runs at gate level. The unit, RAM wrapper and fragment connection checkers are bound to RTL modules or internal signals that the netlist does not have.
-- The fragment table refuses an empty byte range that repeats a held empty range with ``FRAG_OVERLAP``, as ``doc/interface.rst`` requires for an exact duplicate. The unit testbench's model has this rule, but the top-level reference model does not, so a top-level test that repeats an empty fragment would report a false mismatch. The top-level fragment tests cut pieces of 48 bytes or more, so they never send an empty range twice.
+- The top-level reference model does not yet have the fragment rules of ``doc/interface.rst`` for a repeated empty range, entry reservation (``FRAG_SET_FULL`` while a freed series' entry still owes its write-back), one first fragment per series and a last fragment that ends below a recorded range. A top-level test that reaches one of them reports a false mismatch. The top-level fragment tests cut pieces of 48 bytes or more and send no second first fragment, so they reach none of them except through a reservation after a timeout.
+- The top-level tests (``fce_frag`` and ``tracker_frag``) and ``make synth`` have not been run on the fragment table with entry reservation, which also narrows the fragment tag carried by the flow cache, the miss tracker and the result arbiter to the 8-bit entry index.
 - ``make coverage`` has not completed on this release. On the loaded host the instrumented ``tb_fce`` had not finished compiling after 85 minutes, and ``tb_search``, ``tb_tracker`` and the RAM and parser model benches were not built, so the figures cover 36 of 97 tests. The update controller misses the 90% target (85.6% of lines, 85.1% of branches) because its relocation paths are reached only by ``tb_search``, and 55 cover bins are unhit because their tests did not run. The four cover points left open by the previous run are now hit. Toggle coverage is measured only for the units of the cache, fragment table and parser benches.
 - ``make formal`` proves the merge pool on slots 0 to 7 only (the proof over all 64 slots timed out after 600 s) and the miss tracker to depth 8 only.
 - The hash and register rows of the mutation table (M05, M06, M28 to M30) are killed by their tests but stay out of CI, because each verilates ``tb_fce`` anew (572 s of CPU on one thread) and the five together would add about twenty minutes at ``MUTANT_JOBS=4``, twice the time that CI can spare. ``make mutants-check MUTANT_UNITS="hash registers"`` has not been timed. Rows M07 to M11 and M15 to M22 were recorded before the last flow cache, rule search and update controller changes, and CI runs them again on every landing. M23 left the table because the fragment table line it changed is gone. The table was first committed after its runs had started, although it was drawn before them.
