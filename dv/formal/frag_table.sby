@@ -1,11 +1,15 @@
 [tasks]
 sets2
+bounded
 
 [options]
-mode prove
+sets2: mode prove
+bounded: mode bmc
+bounded: depth 20
 
 [engines]
-abc pdr
+sets2: abc pdr
+bounded: smtbmc bitwuzla
 
 [script]
 read_slang -D SYNTHESIS -G Sets=2 --top cal_frag_table cal_pkg.sv cal_frag_pkg.sv cal_regfile.sv cal_frag_ranges.sv cal_frag_banks.sv cal_frag_view.sv cal_frag_park.sv cal_frag_decide.sv cal_frag_table.sv cal_frag_table_formal.sv
