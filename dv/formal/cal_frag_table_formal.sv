@@ -21,6 +21,8 @@ module cal_frag_table_formal
     input logic [FRAG_WB_COUNT_WIDTH-1:0] wb_count,
     input logic                           flush,
     input logic                           parser_valid_s7,
+    input logic                           parser_first_s7,
+    input logic                           parser_offset_zero_s7,
     input logic [                    2:0] frag_valid_stages,
     input logic                           frag_empty
 );
@@ -75,6 +77,13 @@ module cal_frag_table_formal
       assume (wb_ready);
       assume (32'(wb_tag_index) < ENTRIES);
       assume (wb_old || wb_fresh);
+    end
+  end
+
+  // The parser marks exactly the fragments at offset zero as first
+  always_comb begin
+    if (rst_n && parser_valid_s7) begin
+      assume (parser_first_s7 == parser_offset_zero_s7);
     end
   end
 
@@ -174,21 +183,23 @@ endmodule
 bind cal_frag_table cal_frag_table_formal #(
     .ENTRIES(Entries)
 ) u_cal_frag_table_formal (
-    .clk              (clk),
-    .rst_n            (rst_n),
-    .tag_issue        (cache_frag_pop_d && frag_cache_tag_valid_d),
-    .tag_index        (frag_cache_tag_d.index),
-    .alloc            (decide_update_d.valid),
-    .alloc_entry      (decide_entry_d),
-    .wb_valid         (arb_frag_wb_valid),
-    .wb_tag_index     (arb_frag_wb_tag.index),
-    .wb_ready         (frag_arb_wb_ready),
-    .wb_write         (wb_write),
-    .wb_index         (wb_index),
-    .wb_pop           (wb_pop),
-    .wb_count         (wb_count_q),
-    .flush            (hash_cache_flush),
-    .parser_valid_s7  (parser_valid_s7),
-    .frag_valid_stages(frag_valid_stages),
-    .frag_empty       (frag_empty)
+    .clk                  (clk),
+    .rst_n                (rst_n),
+    .tag_issue            (cache_frag_pop_d && frag_cache_tag_valid_d),
+    .tag_index            (frag_cache_tag_d.index),
+    .alloc                (decide_update_d.valid),
+    .alloc_entry          (decide_entry_d),
+    .wb_valid             (arb_frag_wb_valid),
+    .wb_tag_index         (arb_frag_wb_tag.index),
+    .wb_ready             (frag_arb_wb_ready),
+    .wb_write             (wb_write),
+    .wb_index             (wb_index),
+    .wb_pop               (wb_pop),
+    .wb_count             (wb_count_q),
+    .flush                (hash_cache_flush),
+    .parser_valid_s7      (parser_valid_s7),
+    .parser_first_s7      (parser_result_s7.frag.is_first),
+    .parser_offset_zero_s7(parser_result_s7.frag.offset == '0),
+    .frag_valid_stages    (frag_valid_stages),
+    .frag_empty           (frag_empty)
 );
