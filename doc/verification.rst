@@ -513,7 +513,7 @@ Notes on the proofs:
 * The ``result_arb`` harness models the pipeline entry from the ports, with the action RAM word in place of the action when ``cache_arb_use_act_ram_s10`` is set and the fragment table result in place of the cache result. It assumes that the flow cache and the fragment table never both have an S10 result, that both stop in the cycle after ``arb_cache_full``, that a released miss or parked fragment holds until taken, and that two sources never offer the same handle in one cycle.
 * The bound checker ``cal_result_arb_count_sva`` counts all four sources: the flow cache and fragment table results in the S10 slot, released misses and released parked fragments. What the harness assumes of its neighbours is asserted by the checker (one S10 source, nothing in the cycle after ``arb_cache_full``, never a released miss and a parked fragment taken together). It has no write-back check, which the proof alone covers.
 * The ``frag_table`` proof reads the whole fragment table at 2 sets (parameter ``Sets``, 8 entries) with the register files in their synthesis view, a flop array whose read returns the old word when it meets a write. The harness counts the allocations of every entry in 8 bits and records the count of the tag's entry with every tag issued at D (a pop with ``frag_cache_tag_valid_d``, including an allocation in that cycle). It follows the write-back queue, and a write-back that writes its result must find its own entry with the recorded count, no allocation of that entry since the tag was issued and none in the cycle of the write. The second check is a sticky bit, so a count that wrapped after 256 allocations is caught too. A tag is out from its D cycle until ``arb_frag_wb_valid`` carries it back, and no tag may be issued for an entry while an earlier tag of that entry is out.
-* The ``frag_table`` environment keeps three rules and leaves every other input free in every cycle (parser results, set hash, pops, holds, configuration and the release port). A write-back comes only while ``frag_arb_wb_ready`` is high, which ``result_arb`` proves of the arbiter. It carries a tag that is out, or one that D issues in the same cycle, so a tag comes back at most once, after any delay. A flush (``hash_cache_flush``) comes only while no header is at S7 or in the table, the write-back queue and the park pool are empty and no tag is out, because a cache hash key write is refused unless the engine is empty. ``cal_frag_owner_sva`` asserts the tag and flush rules in every test.
+* The ``frag_table`` environment keeps four rules and leaves every other input free in every cycle (parser results, set hash, pops, holds, configuration and the release port). A fragment at S7 is marked first exactly when its offset is zero, as the parser marks it. A write-back comes only while ``frag_arb_wb_ready`` is high, which ``result_arb`` proves of the arbiter. It carries a tag that is out, or one that D issues in the same cycle, so a tag comes back at most once, after any delay. A flush (``hash_cache_flush``) comes only while no header is at S7 or in the table, the write-back queue and the park pool are empty and no tag is out, because a cache hash key write is refused unless the engine is empty. ``cal_frag_owner_sva`` asserts the tag and flush rules in every test.
 * ``frag_table.sby`` also has a task ``bounded``, a BMC run to depth 20 with bitwuzla on the same harness, which is not part of the target.
 * ``regs`` is proved against its ports as they are on the main branch. Its harness keeps the APB protocol through reset, because the slave takes the access phase from a flop loaded in every cycle, also in reset.
 * ``cal_regs_apb_sva`` lets every access other than a rule command take wait states, so that it holds with a registered read path too. It asserts instead that no such access waits 16 cycles, which is a progress bound and not a wait state count.
@@ -595,7 +595,7 @@ Proofs that did not finish within the limit were tried with other engines and si
 * Bitwuzla proves every watched set of ``cache_state`` in about half a minute, where yices had taken 277 and 374 seconds for sets 0 and 257 and run out of time on set 511.
 * A BMC run of the cut ``update_ctrl`` task with bitwuzla reached only step 22 in 100 seconds. A violation of the 64-cycle bound needs at least 65 steps, so we use PDR alone for this proof.
 
-We checked that the proofs can fail. With the arbiter reduced to a fixed lowest-first pick, the arbiter proof reports the starved request. On copies of the result arbiter, the proof reports a lost parked fragment when ``arb_frag_release_ready`` ignores a waiting released miss, a missing write-back when a tagged result leaves the FIFO without one, and a write-back while ``frag_arb_wb_ready`` is low when the FIFO head no longer waits for it, each at step 2. With the idle bound lowered to 3 cycles, the cut ``update_ctrl`` task fails at step 5, which shows that its environment lets the controller stay busy after the drain starts.
+We checked that the proofs can fail. With the arbiter reduced to a fixed lowest-first pick, the arbiter proof reports the starved request. On copies of the result arbiter, the proof reports a lost parked fragment when ``arb_frag_release_ready`` ignores a waiting released miss, a missing write-back when a tagged result leaves the FIFO without one, and a write-back while ``frag_arb_wb_ready`` is low when the FIFO head no longer waits for it, each at step 2. With the idle bound lowered to 3 cycles, the cut ``update_ctrl`` task fails at step 5, which shows that its environment lets the controller stay busy after the drain starts. On a copy of ``cal_frag_decide`` in which a reserved way counts as free, the ``bounded`` task of ``frag_table`` reports at step 4 a write-back written in the cycle in which its entry is given to a new series (run before the offset rule was added to the harness).
 
 Mutants
 -------
