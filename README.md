@@ -116,7 +116,7 @@ Every figure below names the target that measured it. The test, formal and mutan
 | Parked fragment released after its first fragment's result, largest, dense stream | 1,024 cycles (test plan) | 38 cycles | ``make test`` (``fce_frag_dense``) |
 | Rule update commit, largest of 1,000 random commands under 64-byte line-rate traffic | 3,000 cycles or less | 826 cycles | ``make test`` (``fce_rule_update_hitless``) |
 | Rules refused while loading 4,096 random rules over 16 masks | 0 | 0 on three seeds | ``make test`` (``fce_capacity_seed1`` to ``3``, ``search_capacity_seed1`` to ``3``) |
-| Formal proofs | every proof decided | 11 of 11 pass, the merge pool on 8 of its 64 slots, the miss tracker to depth 8. The fragment write-back owner proof (``frag_table``, 2 of 64 sets, PDR) came after that run and has not been run in a full ``make formal`` | ``make formal`` |
+| Formal proofs | every proof decided | 11 of 11 pass, the merge pool on 8 of its 64 slots, the miss tracker to depth 8. The fragment write-back owner proof (``frag_table``, 2 of 64 sets, PDR) came after that run and has not been run in a full ``make formal``. Run alone it was not decided (PDR at frame 6 after 370 s, no violation found to depth 9 by BMC), so it fails the target | ``make formal`` |
 | Mutants in CI: parser, rule search, update controller, flow cache, miss tracker, fragment table (deliberate test bugs in copies) | every row killed or listed | 22 of 23 killed, M25 survives and is proved equivalent by eqy | ``make mutants-check`` |
 | Mutation table, all 28 rows | every row killed or listed | 27 killed, 1 proved equivalent by eqy (M25) | ``make mutants``, ``make mutants-prove``, the hash and register rows by the ``run.py`` build rule in hand-made copies |
 | Line and branch coverage per unit, 36 of 97 tests (cache, fragment table and parser unit tests, six top-level tests) | 90% of each in every unit | update controller 85.6% of lines and 85.1% of branches, missed, every other unit 91.6% or more, not a full run (the previous release's run, with every bench but on older RTL, gave every unit 96.4% or more) | ``make coverage`` |
@@ -202,7 +202,7 @@ Each line is a missed target, a failing test, an unbuilt feature or a known weak
 - Only the port checker ``cal_fce_sva`` runs at gate level. The unit, RAM wrapper and fragment connection checkers are bound to RTL modules or internal signals that the netlist does not have.
 - The fragment table refuses an empty byte range that repeats a held empty range with ``FRAG_OVERLAP``, as ``doc/interface.rst`` requires for an exact duplicate. The unit testbench's model has this rule, but the top-level reference model does not, so a top-level test that repeats an empty fragment would report a false mismatch. The top-level fragment tests cut pieces of 48 bytes or more, so they never send an empty range twice.
 - ``make coverage`` has not completed on this release. On the loaded host the instrumented ``tb_fce`` had not finished compiling after 85 minutes, and ``tb_search``, ``tb_tracker`` and the RAM and parser model benches were not built, so the figures cover 36 of 97 tests. The update controller misses the 90% target (85.6% of lines, 85.1% of branches) because its relocation paths are reached only by ``tb_search``, and 55 cover bins are unhit because their tests did not run. The four cover points left open by the previous run are now hit. Toggle coverage is measured only for the units of the cache, fragment table and parser benches.
-- ``make formal`` proves the merge pool on slots 0 to 7 only (the proof over all 64 slots timed out after 600 s), the miss tracker to depth 8 only and the fragment write-back owner at 2 of the 64 fragment sets only.
+- ``make formal`` proves the merge pool on slots 0 to 7 only (the proof over all 64 slots timed out after 600 s), the miss tracker to depth 8 only and the fragment write-back owner at 2 of the 64 fragment sets only. That last proof is not decided within the 600 s limit and fails (see ``doc/verification.rst``).
 - The hash and register rows of the mutation table (M05, M06, M28 to M30) are killed by their tests but stay out of CI, because each verilates ``tb_fce`` anew (572 s of CPU on one thread) and the five together would add about twenty minutes at ``MUTANT_JOBS=4``, twice the time that CI can spare. ``make mutants-check MUTANT_UNITS="hash registers"`` has not been timed. Rows M07 to M11 and M15 to M22 were recorded before the last flow cache, rule search and update controller changes, and CI runs them again on every landing. M23 left the table because the fragment table line it changed is gone. The table was first committed after its runs had started, although it was drawn before them.
 - The install buffer of ``cal_flow_cache`` keeps four 328-bit keys (1,312 flops) and four key compares. They hold the only copy of a waiting miss key in the cache, so removing them needs a read port on the rule search's miss key file or a key write port at D, which is an architecture change.
 - The relocation search in ``cal_update_reloc`` still hashes the low 2 bits of the other row of each of the four residents it reads per cycle. A store slot keeps only the high 9 bits of that row, because two slots of 370 bits fill the nineteen 2048 x 39 macros of a bank to one bit. Relocation moves are exercised in ``tb_search`` only, as the top-level rule tests placed every insert directly.
