@@ -515,7 +515,7 @@ Notes on the proofs:
 * The ``frag_table`` proof reads the whole fragment table at 2 sets (parameter ``Sets``, 8 entries) with the register files in their synthesis view, a flop array whose read returns the old word when it meets a write. The harness counts the allocations of every entry in 8 bits and records the count of the tag's entry with every tag issued at D (a pop with ``frag_cache_tag_valid_d``, including an allocation in that cycle). It follows the write-back queue, and a write-back that writes its result must find its own entry with the recorded count, no allocation of that entry since the tag was issued and none in the cycle of the write. The second check is a sticky bit, so a count that wrapped after 256 allocations is caught too. A tag is out from its D cycle until ``arb_frag_wb_valid`` carries it back, and no tag may be issued for an entry while an earlier tag of that entry is out.
 * The ``frag_table`` environment keeps four rules and leaves every other input free in every cycle (parser results, set hash, pops, holds, configuration and the release port). A fragment at S7 is marked first exactly when its offset is zero, as the parser marks it. A write-back comes only while ``frag_arb_wb_ready`` is high, which ``result_arb`` proves of the arbiter. It carries a tag that is out, or one that D issues in the same cycle, so a tag comes back at most once, after any delay. A flush (``hash_cache_flush``) comes only while no header is at S7 or in the table, the write-back queue and the park pool are empty and no tag is out, because a cache hash key write is refused unless the engine is empty. ``cal_frag_owner_sva`` asserts the tag and flush rules in every test.
 * ``frag_table.sby`` also has a task ``bounded``, a BMC run to depth 20 with bitwuzla on the same harness, which is not part of the target.
-* The ``frag_table`` proof is not decided. PDR had reached frame 6 after 370 seconds, and the ``bounded`` task had found no violation in steps 0 to 9 after 300 seconds and was slowing down, when this was written. A first run, whose harness still let a fragment at a nonzero offset be marked first, failed at step 4 with two first fragments of one series taking tags, which the parser never produces. The proof stays in the target and fails there until it is decided, possibly with the key and state RAMs cut or with fewer park slots.
+* The ``frag_table`` proof is not decided. Both tasks were stopped by the 600 s limit: PDR was still in frame 6, and the ``bounded`` task had found no violation in steps 0 to 10, which is no proof at any depth because its run did not finish. A first run, whose harness still let a fragment at a nonzero offset be marked first, failed at step 4 with two first fragments of one series taking tags, which the parser never produces. The proof stays in the target and fails there until it is decided, possibly with the key and state RAMs cut or with fewer park slots.
 * ``regs`` is proved against its ports as they are on the main branch. Its harness keeps the APB protocol through reset, because the slave takes the access phase from a flop loaded in every cycle, also in reset.
 * ``cal_regs_apb_sva`` lets every access other than a rule command take wait states, so that it holds with a registered read path too. It asserts instead that no such access waits 16 cycles, which is a progress bound and not a wait state count.
 * The placement of rules that the update controller writes has no proof. The bound checker ``cal_update_store_sva`` checks in ``tb_search`` and ``tb_fce`` that every valid slot written goes to its own hashed row and carries the kept bits of its other row, and that the rows the relocation search reads carry them too.
@@ -584,8 +584,8 @@ These results come from ``make formal FORMAL_JOBS=2`` (259 seconds in all, two p
      - 3 s
    * - ``frag_table``, 2 sets
      - PDR, unbounded
-     - not decided, run alone and stopped at frame 6
-     - 370 s
+     - FAIL, timed out at frame 6
+     - 600 s
 
 The arbiter at its full width of 32 also passed with PDR, in 404 seconds, which is too slow for the target.
 

@@ -116,7 +116,7 @@ Every figure below names the target that measured it. The test, formal and mutan
 | Parked fragment released after its first fragment's result, largest, dense stream | 1,024 cycles (test plan) | 38 cycles | ``make test`` (``fce_frag_dense``) |
 | Rule update commit, largest of 1,000 random commands under 64-byte line-rate traffic | 3,000 cycles or less | 826 cycles | ``make test`` (``fce_rule_update_hitless``) |
 | Rules refused while loading 4,096 random rules over 16 masks | 0 | 0 on three seeds | ``make test`` (``fce_capacity_seed1`` to ``3``, ``search_capacity_seed1`` to ``3``) |
-| Formal proofs | every proof decided | 11 of 11 pass, the merge pool on 8 of its 64 slots, the miss tracker to depth 8. The fragment write-back owner proof (``frag_table``, 2 of 64 sets, PDR) came after that run and has not been run in a full ``make formal``. Run alone it was not decided (PDR at frame 6 after 370 s, no violation found to depth 9 by BMC), so it fails the target | ``make formal`` |
+| Formal proofs | every proof decided | 11 of 11 pass, the merge pool on 8 of its 64 slots, the miss tracker to depth 8. The fragment write-back owner proof (``frag_table``, 2 of 64 sets, PDR) came after that run and has not been run in a full ``make formal``. Run alone it timed out after 600 s (PDR in frame 6, BMC without a violation in steps 0 to 10), so it fails the target | ``make formal`` |
 | Mutants in CI: parser, rule search, update controller, flow cache, miss tracker, fragment table (deliberate test bugs in copies) | every row killed or listed | 22 of 23 killed, M25 survives and is proved equivalent by eqy | ``make mutants-check`` |
 | Mutation table, all 28 rows | every row killed or listed | 27 killed, 1 proved equivalent by eqy (M25) | ``make mutants``, ``make mutants-prove``, the hash and register rows by the ``run.py`` build rule in hand-made copies |
 | Line and branch coverage per unit, 36 of 97 tests (cache, fragment table and parser unit tests, six top-level tests) | 90% of each in every unit | update controller 85.6% of lines and 85.1% of branches, missed, every other unit 91.6% or more, not a full run (the previous release's run, with every bench but on older RTL, gave every unit 96.4% or more) | ``make coverage`` |
