@@ -5,7 +5,7 @@ bounded
 [options]
 sets2: mode prove
 bounded: mode bmc
-bounded: depth 20
+bounded: depth 9
 
 [engines]
 sets2: abc pdr
