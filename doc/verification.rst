@@ -588,8 +588,8 @@ Notes on the proofs:
 * The bound checker ``cal_result_arb_count_sva`` counts all four sources: the flow cache and fragment table results in the S10 slot, released misses and released parked fragments. What the harness assumes of its neighbours is asserted by the checker (one S10 source, nothing in the cycle after ``arb_cache_full``, never a released miss and a parked fragment taken together). It has no write-back check, which the proof alone covers.
 * The ``frag_table`` proof reads the whole fragment table at 2 sets (parameter ``Sets``, 8 entries) with the register files in their synthesis view, a flop array whose read returns the old word when it meets a write. The harness counts the allocations of every entry in 8 bits and records the count of the tag's entry with every tag issued at D (a pop with ``frag_cache_tag_valid_d``, including an allocation in that cycle). It follows the write-back queue, and a write-back that writes its result must find its own entry with the recorded count, no allocation of that entry since the tag was issued and none in the cycle of the write. The second check is a sticky bit, so a count that wrapped after 256 allocations is caught too. A tag is out from its D cycle until ``arb_frag_wb_valid`` carries it back, and no tag may be issued for an entry while an earlier tag of that entry is out.
 * The ``frag_table`` environment keeps four rules and leaves every other input free in every cycle (parser results, set hash, pops, holds, configuration and the release port). A fragment at S7 is marked first exactly when its offset is zero, as the parser marks it. A write-back comes only while ``frag_arb_wb_ready`` is high, which ``result_arb`` proves of the arbiter. It carries a tag that is out, or one that D issues in the same cycle, so a tag comes back at most once, after any delay. A flush (``hash_cache_flush``) comes only while no header is at S7 or in the table, the write-back queue and the park pool are empty and no tag is out, because a cache hash key write is refused unless the engine is empty. ``cal_frag_owner_sva`` asserts the tag and flush rules in every test.
-* ``frag_table.sby`` also has a task ``bounded``, a BMC run to depth 20 with bitwuzla on the same harness, which is not part of the target.
-* The ``frag_table`` proof is not decided. Both tasks were stopped by the 600 s limit: PDR was still in frame 6, and the ``bounded`` task had found no violation in steps 0 to 10, which is no proof at any depth because its run did not finish. A first run, whose harness still let a fragment at a nonzero offset be marked first, failed at step 4 with two first fragments of one series taking tags, which the parser never produces. The proof stays in the target and fails there until it is decided, possibly with the key and state RAMs cut or with fewer park slots.
+* ``make formal`` runs ``frag_table.sby`` task ``bounded``, a BMC run to depth 9 with bitwuzla on this harness (steps 0 to 8, about two and a half minutes). Nine cycles are enough for a first fragment to take a tag, its series to time out and be freed, another fragment to need a way of the set and the write-back to return, and a copy in which reserved ways count as free fails at step 4.
+* The unbounded task ``sets2`` (PDR) is not decided and is not part of the target. Run alone, it was stopped by the 600 s limit in frame 6, while BMC found no violation in steps 0 to 10 in the same time. A first run, whose harness still let a fragment at a nonzero offset be marked first, failed at step 4 with two first fragments of one series taking tags, which the parser never produces. An unbounded proof may need the key and state RAMs cut or fewer park slots.
 * ``regs`` is proved against its ports as they are on the main branch. Its harness keeps the APB protocol through reset, because the slave takes the access phase from a flop loaded in every cycle, also in reset.
 * ``cal_regs_apb_sva`` lets every access other than a rule command take wait states, so that it holds with a registered read path too. It asserts instead that no such access waits 16 cycles, which is a progress bound and not a wait state count.
 * The placement of rules that the update controller writes has no proof. The bound checker ``cal_update_store_sva`` checks in ``tb_search`` and ``tb_fce`` that every valid slot written goes to its own hashed row and carries the kept bits of its other row, and that the rows the relocation search reads carry them too.
@@ -598,7 +598,7 @@ Notes on the proofs:
 Proof results
 ~~~~~~~~~~~~~
 
-These results come from ``make formal FORMAL_JOBS=2`` (259 seconds in all, two proofs at a time), except the ``frag_table`` proof, which was added later and was run alone outside the target with ``sby -f dv/formal/frag_table.sby sets2`` and ``bounded`` at the same time, and the full-size pool proof, which is not part of the target and was run alone from the same proof file. The host was shared with a CI run and a layout, so the times are wall-clock times under that load. A proof that does not report PASS within ``FORMAL_TIMEOUT`` (600 seconds) fails.
+These results come from ``make formal FORMAL_JOBS=2`` (259 seconds in all, two proofs at a time), except the ``frag_table`` proof, which was added later (its ``bounded`` task by ``make formal FORMAL_PROOFS=frag_table:bounded``, its ``sets2`` task alone with ``sby -f dv/formal/frag_table.sby sets2``), and the full-size pool proof, which is not part of the target and was run alone from the same proof file. The host was shared with a CI run and a layout, so the times are wall-clock times under that load. A proof that does not report PASS within ``FORMAL_TIMEOUT`` (600 seconds) fails.
 
 .. list-table::
    :header-rows: 1
@@ -656,7 +656,11 @@ These results come from ``make formal FORMAL_JOBS=2`` (259 seconds in all, two p
      - k-induction with yices, depth 6
      - PASS
      - 3 s
-   * - ``frag_table``, 2 sets
+   * - ``frag_table``, 2 sets, task ``bounded``
+     - BMC with bitwuzla, depth 9
+     - PASS
+     - 154 s
+   * - ``frag_table``, 2 sets, task ``sets2`` (outside the target)
      - PDR, unbounded
      - FAIL, timed out at frame 6
      - 600 s
