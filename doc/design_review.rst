@@ -129,12 +129,12 @@ The fragment table was rebuilt to fit the flop limit, with key and state words i
      - With a short timeout, a first fragment of series A misses and waits in the tracker with its tag. Other series in the same set take and free the same entry 32 times, by completion, and the 5-bit generation wraps. A later series then holds the entry with the tag's generation, and A's write-back gives that series A's action.
      - high
      - A 12-bit generation was tried first and is not enough, because one entry can be allocated at every header at D (a coded single-fragment datagram allocates and frees its series in one cycle) and no bound on a first fragment's time in the miss tracker rules out 4,096 allocations. The entry of a first fragment's tag is now reserved from its D cycle until the table takes its write-back, also when its series is freed meanwhile, and no series is allocated in a reserved entry. A write-back therefore finds either its own series or a freed entry, where it is dropped. The generation is gone.
-     - ``frag_generation_wrap`` (4,096 allocations in the set while the write-back is held, the reserved way never taken), ``frag_reserved_set_full``, ``frag_reserved_drop``. The assertions ``frag_wb_owner_current``, ``frag_wb_tag_unique``, ``frag_reserved_while_owed`` and ``frag_no_alloc_reserved`` in ``cal_frag_table_sva`` check every write-back and tag against a full-width allocation count in every test of ``tb_frag`` and ``tb_fce``. ``make formal`` (frag write-back proof).
+     - ``frag_generation_wrap`` (4,096 allocations in the set while the write-back is held, the reserved way never taken), ``frag_reserved_drop``, and at the top level ``fce_frag_stale_wb`` (first fragments held behind the result port while other series of their set are allocated and timed out, then ``FRAG_SET_FULL`` while every way is reserved). The assertions ``frag_wb_owner_current``, ``frag_wb_tag_unique``, ``frag_reserved_while_owed`` and ``frag_no_alloc_reserved`` in ``cal_frag_table_sva`` and the checker ``cal_frag_owner_sva`` check every write-back and tag against a full-width allocation count in every test of ``tb_frag`` and ``tb_fce``. ``make formal`` proves the same at 2 sets to depth 9 (``frag_table``, task ``bounded``). The unit test ``frag_reserved_set_full`` fails and is a known failure.
    * - F2
      - Two-fragment datagrams whose first fragments hit, one per cycle. Each datagram needs four slots of the single-port result RAM (the allocation write, the write-back read and write, the release read), so at most one fragment every two cycles is sustained, not one per cycle.
      - medium
      - The result word is held in a register file with one read and one write port. The write-back writes through the write port and the release reads through the read port. Since the reservation of F1 a write-back needs no check read and an allocation writes no result word, so such a datagram needs one slot of each port. Parked fragments were also picked lowest slot first, so under a steady stream of releases a high slot could wait for thousands of cycles (``fce_frag_dense`` measured 2,432 cycles). The search now starts after the last pick.
-     - ``fce_frag_dense`` measures ``frag_release_max`` at 42 cycles against the test plan's bound of 1,024 (2,432 before the change). The sustained rate itself is not measured by a test.
+     - ``fce_frag_dense`` measures ``frag_release_max`` at 42 cycles against the test plan's bound of 1,024 (2,432 before the change). ``fce_frag_rate`` measures the sustained rate of two-fragment datagrams whose first fragments hit, both pieces in one set: 6 input stall cycles in 4,000 headers at 77.5% of cycles and 14 at 100%.
    * - F3
      - Series N timed out in way 3 and was allocated again in way 1. A new series is allocated in way 3 in the cycle in which a fragment of N reads the set. If the register file returns the old word of way 3, two ways match N and the reduction picks way 3, whose patch then clears the match, so the fragment gets ``FRAG_SET_FULL`` or opens a second series.
      - medium
@@ -192,4 +192,4 @@ Found by tests
      - In ``frag_random_seed2`` a datagram was cut with a first piece of no payload. Its empty range [0, 0) shares no byte with the series, so the series took it beside its real first fragment, and the second write-back reached the entry in the cycle a parked fragment's release read it. Two empty first fragments held on their own also both passed, although the specification calls an exact duplicate an overlap, and merging them dropped the held range.
      - medium
      - A write-back waits to write while its entry is read. An empty range that duplicates a held one gets ``FRAG_OVERLAP``. A series takes one first fragment, so a second one gets ``FRAG_OVERLAP`` whether or not either is empty, and a series result is written once.
-     - ``frag_empty_first`` (two first fragments refused in every round, no write-back into a known result), ``frag_second_first``, and the same-entry read assertion ``frag_wb_write_not_read``.
+     - ``frag_empty_first`` (two first fragments refused in every round, no write-back into a known result), ``frag_second_first``, ``fce_frag_rules``, ``fce_frag_series_short_seed3`` and ``4`` (empty and short pieces at the top level), and the same-entry read assertion ``frag_wb_write_not_read``.
