@@ -824,7 +824,8 @@ module tb_frag;
     if ((fifo.size() > 0) && $isunknown({frag_cache_bypass_d, frag_cache_tag_valid_d})) begin
       fail("unknown decision outputs");
     end
-    pop = (fifo.size() > 0) && ($urandom_range(99) < pop_percent);
+    pop = 1'b0;
+    if (fifo.size() > 0) pop = $urandom_range(99) < pop_percent;
     cache_frag_pop_d = pop;
     #1;
     expect_s10 = 1'b0;
@@ -889,7 +890,8 @@ module tb_frag;
       s8_valid = 1'b0;
     end
     if (fifo.size() > 2) fail("D FIFO stand-in overflow");
-    hold_next = (fifo.size() == 2) || frag_cache_hold_req || ($urandom_range(99) < hold_percent);
+    hold_next = (fifo.size() == 2) || frag_cache_hold_req;
+    if (!hold_next) hold_next = $urandom_range(99) < hold_percent;
     pipe_hold_prev = pipe_hold;
 
     if (cycle - last_progress > WatchdogCycles) fail("watchdog");
@@ -1105,6 +1107,14 @@ module tb_frag;
     for (int index = first; index < last; index++) begin
       int series;
       int set;
+      int total;
+      int pieces;
+      int wb_delay;
+      int duplicates;
+      int overlaps;
+      bit lose;
+      bit later_first;
+      cal_exc_e first_exception;
       // Every tenth series shares its key with one five places earlier, in another scope
       if (index % 10 == 4) begin
         series = 1000 + 2 * index;
@@ -1114,11 +1124,18 @@ module tb_frag;
         series = index + 1;
       end
       set = ((series >= 1000) && (series % 2 == 1)) ? series_set[series-1] : index % FRAG_SETS;
-      add_series(series, set, 8 * $urandom_range(8, 180), $urandom_range(2, 10), $urandom_range(
-                 0, 200), $urandom_range(0, 2), $urandom_range(0, 1), $urandom_range(0, 5) == 0,
-                 $urandom_range(0, 1), ($urandom_range(0, 15
-                 ) == 0) ? EXC_L4_BEYOND : (($urandom_range(0, 31
-                 ) == 0) ? EXC_MAC_ERROR : EXC_NONE), 3);
+      total = 8 * $urandom_range(8, 180);
+      pieces = $urandom_range(2, 10);
+      wb_delay = $urandom_range(0, 200);
+      duplicates = $urandom_range(0, 2);
+      overlaps = $urandom_range(0, 1);
+      lose = $urandom_range(0, 5) == 0;
+      later_first = $urandom_range(0, 1);
+      if ($urandom_range(0, 15) == 0) first_exception = EXC_L4_BEYOND;
+      else if ($urandom_range(0, 31) == 0) first_exception = EXC_MAC_ERROR;
+      else first_exception = EXC_NONE;
+      add_series(series, set, total, pieces, wb_delay, duplicates, overlaps, lose, later_first,
+                 first_exception, 3);
       if (index % 7 == 0) add_plain(3);
       if ((index % 16 == 15) && drain) run_until_drained(0);
     end
