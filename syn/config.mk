@@ -24,10 +24,13 @@ export SYNTH_HIERARCHICAL = 1
 export SYNTH_MINIMUM_KEEP_SIZE = 100000000
 
 # CORNERS
+# The abstract of a block has a timing model per corner. The flow's block support adds it as
+# <block>_typ.lib, which syn/pnr.py copies from the slow corner's for synthesis, and each
+# corner reads its own.
 export CORNER = WC
 export CORNERS = WC BC
-export WC_LIB_FILES = $(WC_NLDM_LIB_FILES) $(ADDITIONAL_LIBS)
-export BC_LIB_FILES = $(BC_NLDM_LIB_FILES) $(ADDITIONAL_LIBS)
+export WC_LIB_FILES = $(WC_NLDM_LIB_FILES) $(patsubst %_typ.lib,%_WC.lib,$(ADDITIONAL_LIBS))
+export BC_LIB_FILES = $(BC_NLDM_LIB_FILES) $(patsubst %_typ.lib,%_BC.lib,$(ADDITIONAL_LIBS))
 
 # MEMORY MACROS
 export ADDITIONAL_LEFS = $(sort $(wildcard $(FLOW_HOME)/platforms/asap7/lef/fakeram*.lef) \
@@ -40,6 +43,19 @@ export GDS_ALLOW_EMPTY = fake.*
 # FLOORPLAN
 export CORE_UTILIZATION = 40
 export PLACE_DENSITY = 0.55
+
+# BLOCKS
+# A sub-unit, laid out on its own and placed as a block by its unit's run, keeps its power
+# grid and its wiring to M5 and has no RAM macros. Its unit routes over it on M6 and M7 and
+# connects its grid to the sub-unit's M5 stripes. A run that places blocks next to RAM macros
+# needs a macro grid for each kind.
+ifeq ($(PNR_BLOCK),1)
+export PDN_TCL = $(FLOW_HOME)/platforms/asap7/openRoad/pdn/BLOCK_grid_strategy.tcl
+export MAX_ROUTING_LAYER = M5
+endif
+ifneq ($(BLOCKS),)
+export PDN_TCL = $(dir $(DESIGN_CONFIG))pdn_blocks.tcl
+endif
 
 # ROUTING
 # Pin access runs on one thread and takes about half an hour on a 35,000-cell unit, and the
