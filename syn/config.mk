@@ -44,6 +44,12 @@ export GDS_ALLOW_EMPTY = fake.*
 export CORE_UTILIZATION = 40
 export PLACE_DENSITY = 0.55
 
+# Some units carry several key and mask buses (cal_update_ctrl has 5,261 ports), more than
+# M4 and M5 have positions for on the edge of the unit at this utilization. Their pins also
+# go on M6 and M7.
+export IO_PLACER_H = M4 M6
+export IO_PLACER_V = M5 M7
+
 # BLOCKS
 # A sub-unit, laid out on its own and placed as a block by its unit's run, keeps its power
 # grid and its wiring to M5 and has no RAM macros. Its unit routes over it on M6 and M7 and
@@ -52,6 +58,8 @@ export PLACE_DENSITY = 0.55
 ifeq ($(PNR_BLOCK),1)
 export PDN_TCL = $(FLOW_HOME)/platforms/asap7/openRoad/pdn/BLOCK_grid_strategy.tcl
 export MAX_ROUTING_LAYER = M5
+export IO_PLACER_H = M4
+export IO_PLACER_V = M5
 endif
 ifneq ($(BLOCKS),)
 export PDN_TCL = $(dir $(DESIGN_CONFIG))pdn_blocks.tcl
