@@ -5,9 +5,9 @@ load_design $::env(LATENCY_ODB) $::env(LATENCY_SDC)
 # synthesis and with the extracted ones after the final report.
 set_propagated_clock [all_clocks]
 if {$::env(LATENCY_ODB) eq "6_final.odb" && [file exists $::env(RESULTS_DIR)/6_final.spef]} {
-  read_spef $::env(RESULTS_DIR)/6_final.spef
+  log_cmd read_spef $::env(RESULTS_DIR)/6_final.spef
 } else {
-  estimate_parasitics -placement
+  log_cmd estimate_parasitics -placement
 }
 
 # The minimum input delay of a unit run holds one insertion delay for all corners. Hold is
