@@ -58,13 +58,15 @@ def lay_out(flow_home, work, design, nickname, target, extra):
     results = work / "results" / "asap7"
 
     # Stopped after synthesis, a unit takes its sub-units as black boxes, so that the size of
-    # every piece shows without a layout.
+    # every piece shows without a layout. Such a black box has no area for the pass that keeps
+    # hierarchy, and the unit is flattened instead, as it would be anyway.
     for block in blocks:
         failed += lay_out(flow_home, work, block, f"{nickname}_{block}",
                           "synth" if target == "synth" else "generate_abstract",
                           extra + ["PNR_BLOCK=1"])
     if target == "synth":
-        block_list = [f"SYNTH_BLACKBOXES={' '.join(blocks)}"] if blocks else []
+        block_list = ([f"SYNTH_BLACKBOXES={' '.join(blocks)}", "SYNTH_HIERARCHICAL=0"]
+                      if blocks else [])
     else:
         missing = [block for block in blocks
                    if not (results / f"{nickname}_{block}" / "base" / f"{block}_typ.lib").exists()]
