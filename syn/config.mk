@@ -66,7 +66,7 @@ export PDN_TCL = $(dir $(DESIGN_CONFIG))pdn_blocks.tcl
 endif
 
 # ROUTING
-# Pin access runs on one thread and takes about half an hour on a 35,000-cell unit, and the
+# Pin access runs on one thread and takes 12 to 30 minutes on a 35,000-cell unit, and the
 # flow would run it twice, for the global router and again in the detailed router. The
 # incremental repair after global routing is skipped so that no cell moves after the first
 # run, and the detailed router reuses its access points. Timing is still signed off after
