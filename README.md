@@ -97,8 +97,22 @@ After each layout ``syn/pnr_report.py`` reads the report that ``syn/signoff.tcl`
 
 Two settings in ``syn/config.mk`` shorten a layout run without changing what is signed off:
 
-- Pin access runs on one thread and took about half an hour on the 35,000-cell miss tracker. The stock flow runs it before global routing and again in the detailed router. We skip the flow's incremental repair after global routing, so no cell moves after the first run, and the detailed router reuses the stored access points (``-no_pin_access``). Timing is still repaired after clock tree synthesis and checked after routing at both corners.
+- Pin access runs on one thread. It took 12 minutes on the 35,000-cell miss tracker, and half an hour when the machine was loaded. The stock flow runs it before global routing and again in the detailed router. We skip the flow's incremental repair after global routing, so no cell moves after the first run, and the detailed router reuses the stored access points (``-no_pin_access``). Timing is still repaired after clock tree synthesis and checked after routing at both corners.
 - The detailed router writes its violation report after every iteration from the first on (``5_route_drc.rpt-<iteration>.rpt``), so a run that is stopped for time still shows which violations were left and where. The log gives the counts by type and layer for every iteration, the initial route included.
+
+Unit pins go on M4 to M7. With M4 and M5 alone, the edge of ``cal_update_ctrl`` at 40% utilization had 3,432 pin positions for its 5,261 ports.
+
+A unit run propagates its own clock tree to the flops that capture its inputs, but the flop that launches an input sits in the neighbouring unit, on a tree that the run does not see. ``syn/constraint.sdc`` therefore adds 180 ps to the minimum input delay of a unit run, the smallest latency at the flops of ``cal_regs`` after clock tree synthesis at the slow corner. The top level and ``make synth`` keep the plain 50 ps. One SDC serves both corners, and the trees are shorter at the fast corner, so the hold check of unit inputs at that corner takes more latency than the launching flop will see. ``syn/clock_latency.tcl`` reports the clock latency of a layout at each corner and times hold again with the smallest latency of each corner in the minimum input delay. It runs through the flow's ``run`` target, for example after clock tree synthesis of ``cal_regs``:
+
+```
+make -C $FLOW_HOME DESIGN_CONFIG=$PWD/syn/config.mk WORK_HOME=$PWD/build/pnr \
+  SYN_WORK=$PWD/build/pnr/sources/cal_regs DESIGN_NAME=cal_regs DESIGN_NICKNAME=cal_fce_cal_regs \
+  LATENCY_ODB=4_cts.odb LATENCY_SDC=4_cts.sdc run RUN_SCRIPT=$PWD/syn/clock_latency.tcl
+```
+
+Three units are larger than one run handles here (``cal_parser``, ``cal_flow_cache`` and ``cal_frag_table``, past 40,000 cells), and ``make pnr`` lays each out as sub-units. ``SUB_UNITS`` in ``syn/pnr.py`` names the modules that become blocks, and every other module of the unit stays in the unit's own run. Each block module is laid out once with ``PNR_BLOCK=1``, which selects the platform's power grid for blocks and keeps the wiring on M5 and below, and all its instances use that layout. The unit's run then places the abstracts through the flow's ``BLOCKS`` support and routes over them on M6 and M7. Its power grid (``syn/pdn_blocks.tcl``) reaches the blocks on M5 and M6 and the RAM macros on M4 and M5, because the platform's grid for blocks has no connection for M4 pins. Blocks hold no RAM macros.
+
+The flow writes a timing model of each abstract per corner, but its block support reads ``<block>_typ.lib``. ``syn/pnr.py`` copies the slow corner's model to that name for synthesis, and ``syn/config.mk`` gives each corner its own. With ``--target synth``, ``syn/pnr.py`` stops every run after synthesis and takes the blocks of a unit as black boxes, which gives the size of each piece without a layout.
 
 Measured results
 ----------------
@@ -162,32 +176,58 @@ Gate-level results
 Layout results
 --------------
 
-One unit has a finished layout. The figures come from ``syn/pnr_report.py`` at the end of ``make pnr PNR_DESIGNS=cal_result_arb NUM_CORES=2``.
+Three units have a finished layout that signs off. The figures come from ``syn/pnr_report.py`` at the end of ``make pnr PNR_DESIGNS=<unit> NUM_CORES=3`` (``NUM_CORES=2`` for ``cal_result_arb``). The ``cal_result_arb`` layout predates the unit insertion delay in the minimum input delay.
 
-| Figure | Target | ``cal_result_arb`` |
-|---|---|---|
-| Cells after synthesis | none | 1,863 |
-| Cell area, utilization | none | 279.8 um2, 44.0% |
-| Setup worst slack, WC and BC | 0 ps or more | +481.5 ps and +787.7 ps, total negative slack 0 |
-| Hold worst slack, WC and BC | 0 ps or more | +2.8 ps and +22.3 ps, total negative slack 0 |
-| Routing DRC violations | 0 | 0 (after 4 router iterations) |
-| Nets without routing | 0 | 0 |
-| Macros | none | 0 |
-| Power, WC and BC | none | 0.656 mW and 1.05 mW |
+| Figure | Target | ``cal_result_arb`` | ``cal_regs`` | ``cal_miss_tracker`` |
+|---|---|---|---|---|
+| Cells after synthesis | none | 1,863 | 12,468 | 35,473 |
+| Cell area, utilization | none | 279.8 um2, 44.0% | 1,773.7 um2, 43.5% | 4,892.9 um2, 41.1% |
+| Setup worst slack, WC and BC | 0 ps or more | +481.5 ps and +787.7 ps | +619.7 ps and +852.8 ps | +887.5 ps and +1,399.1 ps |
+| Hold worst slack, WC and BC | 0 ps or more | +2.8 ps and +22.3 ps | +56.2 ps and +37.6 ps | +63.5 ps and +37.4 ps |
+| Total negative slack, setup and hold, both corners | 0 | 0 | 0 | 0 |
+| Routing DRC violations | 0 | 0 (after 4 router iterations) | 0 (after 4 router iterations) | 0 (after 6 router iterations) |
+| Nets without routing | 0 | 0 | 0 | 0 |
+| Macros | none | 0 | 0 | 0 |
+| Power, WC and BC | none | 0.656 mW and 1.05 mW | 1.33 mW and 2.10 mW | 13.7 mW and 21.8 mW |
 
-At the slow corner the worst setup path runs from the input ``res_ready`` through logic to the output ``arb_frag_wb_result``, so it carries both port budgets. The worst hold path is the removal check from ``rst_n``. The sign-off figures were read again with the final report step alone (``do-6_report`` of the flow) after a fix to ``syn/signoff.tcl``, which had reported the worst slack of the first path group instead of the worst of all groups.
+At the slow corner the worst setup path of ``cal_result_arb`` runs from the input ``res_ready`` through logic to the output ``arb_frag_wb_result``, so it carries both port budgets. Its worst hold path is the removal check from ``rst_n``. Its sign-off figures were read again with the final report step alone (``do-6_report`` of the flow) after a fix to ``syn/signoff.tcl``, which had reported the worst slack of the first path group instead of the worst of all groups.
 
-The large units did not finish, and both runs were stopped for time. The machine was shared with other jobs and ran at a load of 20 to 36 on 8 cores while they ran.
+The runs below were made on the machine shared with other builds, at a load of 6 to 9 on 8 cores, two layouts at a time with 3 cores each. With the insertion delay in the minimum input delay, clock tree synthesis inserted 26 hold buffers in ``cal_miss_tracker`` and none in ``cal_regs``, against 1,701 and 299 before.
 
-| Unit | Command | Furthest step | Best figures |
-|---|---|---|---|
-| ``cal_miss_tracker``, second attempt | ``make pnr PNR_DESIGNS=cal_miss_tracker NUM_CORES=3`` | pin access before global routing, 10,000 of about 23,900 cell groups after 22 minutes, stopped 106 minutes into the run | through clock tree synthesis the same as the first attempt: 38,299 instances, 5,063 um2 at 42%, setup +894.5 ps, hold +0.0 ps after 1,701 hold buffers (flow metrics after clock tree synthesis) |
-| ``cal_miss_tracker``, first attempt | the same | detailed routing, 80% of the initial route, 5,539 violations, after 65 minutes | after global routing: 35,473 cells after synthesis, 5,063 um2 at 42%, setup +829.5 ps, hold +39.7 ps (flow metrics with global route parasitics) |
-| ``cal_regs`` | ``make pnr PNR_DESIGNS=cal_regs NUM_CORES=2`` | detailed routing, 40% of the initial route with 702 violations after 19 minutes, stopped 98 minutes into the run | after global routing: 12,468 cells after synthesis, 15,236 instances with tap cells and hold buffers, 1,817 um2 at 45%, setup +571.3 ps, hold +13.4 ps, no congestion overflow (flow metrics with global route parasitics) |
+| Unit | Command | Furthest step | Figures | Wall time, peak memory |
+|---|---|---|---|---|
+| ``cal_regs`` | ``make pnr PNR_DESIGNS=cal_regs NUM_CORES=3`` | signed off | above. Router violations 3,962 after the initial route, then 461, 302, 16 and 0 | 65 minutes, 5.4 GB in detailed routing |
+| ``cal_miss_tracker`` | ``make pnr PNR_DESIGNS=cal_miss_tracker NUM_CORES=3`` | signed off | above. Pin access 12 minutes, router violations 8,757 after the initial route, then 934, 495, 2, 1, 1 and 0 | 138 minutes, 11.8 GB in detailed routing |
+| ``cal_update_ctrl``, first attempt | ``make pnr PNR_DESIGNS=cal_update_ctrl NUM_CORES=3`` | pin placement failed: 5,261 ports for 3,432 positions on M4 and M5 | 22,403 cells after synthesis | 5 minutes |
+| ``cal_update_ctrl``, second attempt | the same, with pins on M4 to M7 | detailed routing, 30% of the initial route with 2,499 violations, stopped 42 minutes into the run | after global routing: 27,226 instances, 3,003 um2 at 45%, setup +465.0 ps, hold +39.5 ps, total negative slack 0, no overflow but 68% of M2, 65% of M3 and 56% of M4 used (flow metrics with global route parasitics) | 42 minutes, 6.1 GB in detailed routing |
+| ``cal_rule_search`` | ``make pnr PNR_DESIGNS=cal_rule_search NUM_CORES=3`` | global placement, after its routability stage, which ended without reaching its congestion target, stopped for time 39 minutes into the run | 35,730 cells after synthesis with 56 RAM macros of 137,113 um2, which take a 353,285 um2 core at 40% utilization, 4,660 ports (macro placer and pin placer logs) | 39 minutes, 0.7 GB |
+| ``cal_parser``, its block ``cal_parser_build`` (``PNR_BLOCK=1``) | ``make pnr PNR_DESIGNS=cal_parser NUM_CORES=3`` | detailed routing, 50% of the initial route with 5,834 violations, stopped for time 23 minutes into the run | 12,338 cells after synthesis, 2,352 ports for 2,468 positions on M4 and M5. After global routing: 13,394 instances, 1,442 um2 at 42%, setup +122.9 ps, hold +230.0 ps, total negative slack 0, no overflow but 71% of M2 and M3, 62% of M4 and 51% of M5 used (flow metrics with global route parasitics) | 23 minutes, 2.5 GB in detailed routing |
 
-The first attempt at the miss tracker gave us no violation types, because its initial route never finished and the router prints them only at the end of an iteration. Its global routing had no overflow on any layer, with 36% of M2 and 29% of M3 used and under 9% of each layer above, and the unit has no macros. Nothing pointed to utilization, halos or layer adjustment, so the second attempt kept the floorplan and went after run time. Of its 65 minutes before the initial route, pin access took 28, and the detailed router spent another 30 on pin access before routing. In the second attempt pin access of ``cal_regs`` took 34 minutes (16 minutes of CPU) and ran once, as intended.
+We stopped the second attempt at ``cal_update_ctrl`` at 02:50 UTC. It could not have finished by the end of the layout window, and with the miss tracker in detailed routing the two runs held 17 GB and less than 4 GB of the machine was left free. After its two attempts the unit stays a miss with the figures above. Its routing demand after global routing is about twice that of the miss tracker on each lower layer, because its key and mask buses bring 5,261 ports into 27,000 instances, so a later run should lower its core utilization. The runs of ``cal_rule_search`` and ``cal_parser`` were started in the last 40 minutes of the layout window and stopped for time at 03:30 UTC. The parser run was its first sub-unit, ``cal_parser_build``, laid out as a block, which put the block power grid and the M5 routing limit through global routing.
 
-We did not lay out ``cal_parser``, ``cal_flow_cache``, ``cal_frag_table``, ``cal_rule_search`` and ``cal_update_ctrl``, nor ``cal_hash`` in this release (the previous release stopped it at 60% of the initial route with 5,169 violations). The top assembly ``cal_fce`` was not attempted.
+Clock latency at the flops of each unit tree, from ``syn/clock_latency.tcl`` (command above) on ``4_cts.odb`` after clock tree synthesis and on ``6_final.odb`` with the extracted parasitics of the finished layout:
+
+| Unit | Step | Slow corner, smallest and largest | Fast corner, smallest and largest | Hold worst slack with each corner's own smallest latency, WC and BC |
+|---|---|---|---|---|
+| ``cal_regs`` | clock tree synthesis | 180.1 ps and 219.1 ps | 112.0 ps and 139.0 ps | +29.3 ps and +36.0 ps |
+| ``cal_regs`` | finished layout | 155.0 ps and 187.7 ps | 88.2 ps and 107.4 ps | +31.2 ps and +37.6 ps |
+| ``cal_miss_tracker`` | clock tree synthesis | 282.9 ps and 325.7 ps | 189.7 ps and 222.6 ps | +84.2 ps and +38.1 ps |
+| ``cal_miss_tracker`` | finished layout | 223.6 ps and 255.4 ps | 135.2 ps and 157.2 ps | +83.5 ps and +37.4 ps |
+| ``cal_update_ctrl`` | clock tree synthesis | 194.7 ps and 241.7 ps | 124.3 ps and 165.1 ps | +38.7 ps and +30.5 ps |
+
+The 180 ps of ``syn/constraint.sdc`` matches the smallest latency at the slow corner after clock tree synthesis, where it was taken. The routed trees are shorter, and at the fast corner the smallest latency is 88.2 ps in the finished ``cal_regs``, 92 ps less than the SDC assumes there. Hold still meets in every layout above when each corner's own smallest latency replaces the 180 ps.
+
+The three units past 40,000 cells do not yet split into blocks of the right size along their module boundaries. One module of each is too large by itself. The cell counts come from ``python3 syn/pnr.py --target synth --work build/pnr_sizes cal_flow_cache cal_frag_table cal_parser``, the block alone and the rest of the unit with the block as a black box:
+
+| Unit | Block | Block cells | Rest of the unit | RTL split that the layout needs |
+|---|---|---|---|---|
+| ``cal_flow_cache`` | ``cal_cache_state``, way state and pseudo-LRU flops of all 512 sets | 46,610 | 34,706 cells, the 32 RAM macros and the block included | the set state in two banks by set parity, two instances of one bank module, the pending count outside them |
+| ``cal_frag_table`` | ``cal_frag_park``, the park pool | 49,091 | 30,901 cells, the 36 register file macros and the block included | the park pool in two halves |
+| ``cal_parser`` | ``cal_parser_build``, the key builder | 12,338 | 45,367 cells, the block included, also past the limit | the parser in two pipeline halves, the outer headers to the S4 register and the inner headers and key build after it |
+
+The black-box synthesis stops before the flow reads the netlist. slang writes the localparams of a black-box module, and one of its loop variables, as parameters of the instance, and the netlist reader of OpenROAD refuses the parameter list (``STA-0171``). We expect a unit run with ``BLOCKS`` to meet the same refusal, because the flow takes its blocks as black boxes in the same way, until these parameters are removed, which we have not done. The sub-unit runs themselves (``PNR_BLOCK=1``) and ``syn/pdn_blocks.tcl`` have not been through a finished layout either.
+
+We did not lay out ``cal_flow_cache``, ``cal_frag_table`` and ``cal_hash`` (the previous release stopped ``cal_hash`` at 60% of the initial route with 5,169 violations). The top assembly ``cal_fce`` was not attempted. The unit layouts route up to M7 and carry the platform's default power grid with pins on M6, so a top level cannot route over them. The top assembly needs the units laid out as blocks (``PNR_BLOCK=1``) or routing channels between them, and a floorplan that places the units and pins, which is not written.
 
 Known issues
 ------------
