@@ -15,11 +15,11 @@ set port_delay_max [expr {0.3 * $clock_period}]
 
 # A unit run propagates its own clock tree to the capturing flops but not to the launching
 # flop in the neighbour, which hangs on the same tree. Its inputs therefore also get the
-# smallest insertion delay measured at the flops of a unit tree, 180 ps (cal_regs after clock
-# tree synthesis, make pnr PNR_DESIGNS=cal_regs). The top level has no such delay, because
-# the top assembly times the real paths between units, nor does make synth, which times
-# data pins before placement.
-set unit_insertion_min [expr {[info exists ::env(DESIGN_NAME)] && $::env(DESIGN_NAME) ne "cal_fce" ? 180 : 0}]
+# smallest insertion delay measured at the flops of a unit tree, 88 ps (cal_regs routed, fast
+# corner, syn/clock_latency.tcl). One figure serves both corners, so it is the fast corner's.
+# The top level has no such delay, because the top assembly times the real paths between
+# units, nor does make synth, which times data pins before placement.
+set unit_insertion_min [expr {[info exists ::env(DESIGN_NAME)] && $::env(DESIGN_NAME) ne "cal_fce" ? 88 : 0}]
 
 set_input_delay -max $port_delay_max -clock clk $input_ports
 set_input_delay -min [expr {50 + $unit_insertion_min}] -clock clk $input_ports

@@ -102,7 +102,7 @@ Two settings in ``syn/config.mk`` shorten a layout run without changing what is 
 
 Unit pins go on M4 to M7. With M4 and M5 alone, the edge of ``cal_update_ctrl`` at 40% utilization had 3,432 pin positions for its 5,261 ports.
 
-A unit run propagates its own clock tree to the flops that capture its inputs, but the flop that launches an input sits in the neighbouring unit, on a tree that the run does not see. ``syn/constraint.sdc`` therefore adds 180 ps to the minimum input delay of a unit run, the smallest latency at the flops of ``cal_regs`` after clock tree synthesis at the slow corner. The top level and ``make synth`` keep the plain 50 ps. One SDC serves both corners, and the trees are shorter at the fast corner, so the hold check of unit inputs at that corner takes more latency than the launching flop will see. ``syn/clock_latency.tcl`` reports the clock latency of a layout at each corner and times hold again with the smallest latency of each corner in the minimum input delay. It runs through the flow's ``run`` target, for example after clock tree synthesis of ``cal_regs``:
+A unit run propagates its own clock tree to the flops that capture its inputs, but the flop that launches an input sits in the neighbouring unit, on a tree that the run does not see. ``syn/constraint.sdc`` therefore adds 88 ps to the minimum input delay of a unit run, the smallest latency measured at the flops of a routed unit (``cal_regs`` at the fast corner). The top level and ``make synth`` keep the plain 50 ps. One SDC serves both corners, so the slow corner's hold check of unit inputs takes less latency than the launching flop will see there. The layouts below were made with an earlier figure of 180 ps, the smallest latency of ``cal_regs`` after clock tree synthesis at the slow corner, which is more than a routed tree has at the fast corner. ``syn/clock_latency.tcl`` reports the clock latency of a layout at each corner and times hold again with the smallest latency of each corner in the minimum input delay. It runs through the flow's ``run`` target, for example after clock tree synthesis of ``cal_regs``:
 
 ```
 make -C $FLOW_HOME DESIGN_CONFIG=$PWD/syn/config.mk WORK_HOME=$PWD/build/pnr \
@@ -215,7 +215,7 @@ Clock latency at the flops of each unit tree, from ``syn/clock_latency.tcl`` (co
 | ``cal_miss_tracker`` | finished layout | 223.6 ps and 255.4 ps | 135.2 ps and 157.2 ps | +83.5 ps and +37.4 ps |
 | ``cal_update_ctrl`` | clock tree synthesis | 194.7 ps and 241.7 ps | 124.3 ps and 165.1 ps | +38.7 ps and +30.5 ps |
 
-The 180 ps of ``syn/constraint.sdc`` matches the smallest latency at the slow corner after clock tree synthesis, where it was taken. The routed trees are shorter, and at the fast corner the smallest latency is 88.2 ps in the finished ``cal_regs``, 92 ps less than the SDC assumes there. Hold still meets in every layout above when each corner's own smallest latency replaces the 180 ps.
+The 180 ps used for these layouts matches the smallest latency at the slow corner after clock tree synthesis, where it was taken. The routed trees are shorter, and at the fast corner the smallest latency is 88.2 ps in the finished ``cal_regs``, 92 ps less than those runs assumed there. Hold still meets in every layout above when each corner's own smallest latency replaces the 180 ps, so the sign-off of ``cal_regs`` and ``cal_miss_tracker`` stands. ``syn/constraint.sdc`` now takes 88 ps for later runs.
 
 The three units past 40,000 cells do not yet split into blocks of the right size along their module boundaries. One module of each is too large by itself. The cell counts come from ``python3 syn/pnr.py --target synth --work build/pnr_sizes cal_flow_cache cal_frag_table cal_parser``, the block alone and the rest of the unit with the block as a black box:
 
