@@ -235,18 +235,22 @@ Known issues
 Each line is a missed target, a failing test, an unbuilt feature or a known weakness, with its reason.
 
 - The capacity trace meets the hit ratio target by 0.02% (``fce_zipf_capacity``, 90.02%). At seed 32 its 200,000 headers touch 19,953 flows and the rule search ran 19,956 times, so nearly every miss is the first header of a new flow and no cache could do better on this trace. The trace follows the flow statistics of the reference document "Hardware acceleration of traffic classifiers" (chapter on flow caching), where most flows are short. Earlier draws of the same trace definition, from the shared random stream, touched between about 19,500 and 24,000 flows, so the figure passes or misses with the draw, not with the design. The seed is the one the test has always used.
-- Verilator built without coverage was seen to call a function that draws a random number as the last term of a ``&&`` even when the earlier terms were false, and with coverage it was not. This made the earlier capacity trace differ under the coverage build. The trace generator no longer draws inside a ``&&``, but the other draws of the testbench have not been checked for the same pattern, so other tests may get other stimulus under ``make coverage`` than under ``make test``.
-- Layout is closed for ``cal_result_arb`` only. The second attempt at ``cal_miss_tracker`` and the first at ``cal_regs`` were stopped for time (see Layout results), and the best figures of the miss tracker are still those of its first attempt. Its first attempt spent an hour in two pin access runs before routing, and the detailed router needed about 11 GB. The other units and the top assembly have no layout, and the top assembly still needs a floorplan with a pin placement for each unit. The gate-level netlist test and the reset check from X of the release rules have not been run.
-- Every unit input has a minimum delay of 50 ps after the ideal clock edge, but the launching flop in the neighbouring unit sees the same clock tree latency as the capturing flop (about 180 to 215 ps in ``cal_regs``). The flow therefore repairs hold on nearly every input path. It inserted 1,701 hold buffers in ``cal_miss_tracker`` (6,107 endpoints, reset pins included), 299 in ``cal_regs`` and 84 in ``cal_result_arb``. These buffers are not needed at the top level and add cells to route. The minimum input delay of a unit should include that latency.
+- Layout is closed for ``cal_result_arb``, ``cal_regs`` and ``cal_miss_tracker`` only. ``cal_update_ctrl`` missed after two attempts (its best run reached detailed routing), and ``cal_rule_search`` and ``cal_parser`` were stopped for time (see Layout results). ``cal_flow_cache``, ``cal_frag_table`` and ``cal_parser`` are past 40,000 cells and one module of each is too large to be a block by itself, so each needs an RTL split before it can be laid out. A unit run with ``BLOCKS`` is expected to stop at the netlist reader's refusal of the black-box parameters (``STA-0171``). ``cal_hash`` and the top assembly have no layout, and the unit layouts route up to M7, which leaves no layer for a top level to route over them. The gate-level netlist test and the reset check from X of the release rules have not been run on a laid-out netlist.
+- The signed-off layouts of ``cal_regs`` and ``cal_miss_tracker`` were made with 180 ps of clock insertion delay in the minimum input delay of a unit, the slow corner's figure after clock tree synthesis. Routed trees at the fast corner are shorter (88.2 ps in ``cal_regs``), so ``syn/constraint.sdc`` now takes 88 ps. The two layouts were timed again for hold with each corner's own smallest latency by ``syn/clock_latency.tcl`` and meet it, but they were not run again with the new SDC.
 - ``make gls`` needs about an hour on a shared host, because Verilator runs out of memory on the whole flattened netlist, so each unit is built as a library of its own. Only ``fce_line_rate`` has been run on the netlist.
 - Only the port checker ``cal_fce_sva`` runs at gate level. The unit, RAM wrapper and fragment connection checkers are bound to RTL modules or internal signals that the netlist does not have.
-- The top-level reference model does not yet have the fragment rules of ``doc/interface.rst`` for a repeated empty range, entry reservation (``FRAG_SET_FULL`` while a freed series' entry still owes its write-back), one first fragment per series and a last fragment that ends below a recorded range. A top-level test that reaches one of them reports a false mismatch. The top-level fragment tests cut pieces of 48 bytes or more and send no second first fragment, so they reach none of them except through a reservation after a timeout.
-- The top-level tests (``fce_frag`` and ``tracker_frag``) and ``make synth`` have not been run on the fragment table with entry reservation, which also narrows the fragment tag carried by the flow cache, the miss tracker and the result arbiter to the 8-bit entry index.
-- ``make coverage`` has not completed on this release. On the loaded host the instrumented ``tb_fce`` had not finished compiling after 85 minutes, and ``tb_search``, ``tb_tracker`` and the RAM and parser model benches were not built, so the figures cover 36 of 97 tests. The update controller misses the 90% target (85.6% of lines, 85.1% of branches) because its relocation paths are reached only by ``tb_search``, and 55 cover bins are unhit because their tests did not run. The four cover points left open by the previous run are now hit. Toggle coverage is measured only for the units of the cache, fragment table and parser benches.
-- ``make formal`` proves the merge pool on slots 0 to 7 only (the proof over all 64 slots timed out after 600 s), the miss tracker to depth 8 only and the fragment write-back owner at 2 of the 64 fragment sets only. That last proof is not decided within the 600 s limit and fails (see ``doc/verification.rst``).
+- Two new fragment unit tests fail on their first run and are listed in ``dv/known_failures.txt``: ``frag_reserved_set_full`` (fewer ``FRAG_SET_FULL`` results than the unit testbench's model while every way of the set is reserved) and ``frag_last_short`` (the completed series is still valid when the test checks for its release). We have not yet found whether the unit testbench or the RTL is at fault. The same rules pass at the top level against the reference model in ``fce_frag_stale_wb`` and ``fce_frag_rules``.
+- Fragments stall the input. Two-fragment datagrams whose first fragments hit, with both pieces in one set, gave 6 input stall cycles in 4,000 headers at 77.5% of cycles and 14 at 100% (``make test``, ``fce_frag_rate``).
+- An entry stays reserved while its first fragment's result is inside the engine, which a held result port can stretch without bound. A set whose four ways are reserved refuses every new series with ``FRAG_SET_FULL`` until a write-back is taken, as ``doc/interface.rst`` specifies.
+- A cache hash key write (``hash_cache_flush``) clears every fragment entry, the reservations included. A write-back still owed would then reach a new series in the same entry. This cannot happen because the write is refused unless the engine is empty, but ``doc/interface.rst`` does not tie the two together, and only the checker ``cal_frag_owner_sva`` asserts it.
+- ``doc/interface.rst`` does not say whether a non-empty range that contains a held empty range overlaps it (both models say it does), nor whether an expired series that the sweep has not yet freed still fills a way for another key's set-full check. The top-level tests avoid both cases.
+- ``tb_tracker`` checks each fragment tag against one made from the packet handle. The tag is now the 8-bit entry index, so handles alias and that check is weaker than before.
+- The sweep-bound assertion of ``tb_frag`` has one cycle of margin, because the unit testbench applies the hold request one cycle later than the engine does.
+- ``make coverage`` was not run on this release, so the coverage figures above are the previous release's partial run on older RTL (36 of 97 tests). The update controller's relocation paths now have a top-level test, ``fce_relocate``, in which the controller's checker counts 5 inserts placed after one move and 5 after two, but the coverage of that run was not measured. Every cover bin of the new tests is unmeasured.
+- ``make formal`` proves the merge pool on slots 0 to 7 only (the proof over all 64 slots timed out after 600 s), the miss tracker to depth 8 only, and the fragment write-back owner at 2 of the 64 fragment sets to depth 9 only. The unbounded owner proof (``frag_table.sby`` task ``sets2``, PDR) is not decided after 600 s and is not part of the target.
 - The hash and register rows of the mutation table (M05, M06, M28 to M30) joined CI after ``make mutants MUTANT_UNITS="hash registers"`` killed all five, on the testbench before its build was split. ``make mutants-check MUTANT_UNITS="hash registers" MUTANT_JOBS=1 MUTANT_BUILD_JOBS=2`` killed them again on the split build in 5 minutes 38 seconds. Rows M07 to M11 and M15 to M22 were recorded before the last flow cache, rule search and update controller changes, and CI runs them again on every landing. M23 and M27 left the table because the fragment table lines they changed are gone, and M31 and M32 were drawn in their place. The table was first committed after its runs had started, although it was drawn before them.
 - The install buffer of ``cal_flow_cache`` keeps four 328-bit keys (1,312 flops) and four key compares. They hold the only copy of a waiting miss key in the cache, so removing them needs a read port on the rule search's miss key file or a key write port at D, which is an architecture change.
-- The relocation search in ``cal_update_reloc`` still hashes the low 2 bits of the other row of each of the four residents it reads per cycle. A store slot keeps only the high 9 bits of that row, because two slots of 370 bits fill the nineteen 2048 x 39 macros of a bank to one bit. Relocation moves are exercised in ``tb_search`` only, as the top-level rule tests placed every insert directly.
+- The relocation search in ``cal_update_reloc`` still hashes the low 2 bits of the other row of each of the four residents it reads per cycle. A store slot keeps only the high 9 bits of that row, because two slots of 370 bits fill the nineteen 2048 x 39 macros of a bank to one bit. Relocation moves are exercised in ``tb_search`` and, since this release, at the top level in ``fce_relocate``.
 - An APB master that drops an access while the engine is in reset can cause one spurious access in the first cycle after reset. ``doc/interface.rst`` requires the master to keep the access on the bus.
 - During an insert, a valid way whose key matches the new rule is stale even when a post-update search filled it, so such a flow gets no hits until commit. A per-way epoch bit would avoid this.
 - A flow that keeps merging into a miss entry in every cycle in which its chain would empty keeps that entry from requesting its fill while no update runs. Results stay correct and leave through the chain, but the way stays pending.
@@ -255,4 +259,3 @@ Each line is a missed target, a failing test, an unbuilt feature or a known weak
 - In ``cal_regs`` the command valid towards the update controller is not gated by reset. The controller is held in the same reset, so nothing can act on it, but no check covers it.
 - ``syn/synth.py`` run on a unit alone ends with a failure for the missing reset synchronizer flops, which exist only in ``cal_fce``. Its figures are still printed.
 - The aim of building ``tb_fce`` and ``tb_frag`` from a clean tree in under 5 minutes on 8 cores, and a mutant copy in under 3 minutes, has not been checked on 8 free cores. On the shared host at ``-j 2``, ``tb_fce`` verilates in 33 s of CPU and compiles in 760 s of CPU (6 minutes 23 seconds), ``tb_frag`` in 24 s and 151 s, and a one-line mutant copy of either builds in under a minute (``doc/verification.rst``, Build time).
-- Seven statements still make random draws in operands of ``&&``, ``||`` or ``?:``, where a coverage build can draw differently from ``make test``: ``dv/tb/tests/cal_test_frag.svh`` lines 118, 434, 447 and 475, and ``dv/unit/frag/tb_frag.sv`` lines 743, 801 and 983.
