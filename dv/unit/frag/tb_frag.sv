@@ -1490,7 +1490,8 @@ module tb_frag;
     add_piece(1500, 1'b0, 1'b0, 6, 0);
     add_piece(1500, 1'b0, 1'b1, 5, 24);
     add_piece(1500, 1'b0, 1'b0, 16, 32);
-    run_until_drained(0);
+    // The series is freed in the cycle after the last of its results has been taken
+    run_until_drained(4);
     if (count_exception(EXC_FRAG_OVERLAP) != 2) fail("short last fragments not refused");
     if (dut.valid_q != '0) fail("completed series not freed");
   endtask
