@@ -129,7 +129,7 @@ The fragment table was rebuilt to fit the flop limit, with key and state words i
      - With a short timeout, a first fragment of series A misses and waits in the tracker with its tag. Other series in the same set take and free the same entry 32 times, by completion, and the 5-bit generation wraps. A later series then holds the entry with the tag's generation, and A's write-back gives that series A's action.
      - high
      - A 12-bit generation was tried first and is not enough, because one entry can be allocated at every header at D (a coded single-fragment datagram allocates and frees its series in one cycle) and no bound on a first fragment's time in the miss tracker rules out 4,096 allocations. The entry of a first fragment's tag is now reserved from its D cycle until the table takes its write-back, also when its series is freed meanwhile, and no series is allocated in a reserved entry. A write-back therefore finds either its own series or a freed entry, where it is dropped. The generation is gone.
-     - ``frag_generation_wrap`` (4,096 allocations in the set while the write-back is held, the reserved way never taken), ``frag_reserved_drop``, and at the top level ``fce_frag_stale_wb`` (first fragments held behind the result port while other series of their set are allocated and timed out, then ``FRAG_SET_FULL`` while every way is reserved). The assertions ``frag_wb_owner_current``, ``frag_wb_tag_unique``, ``frag_reserved_while_owed`` and ``frag_no_alloc_reserved`` in ``cal_frag_table_sva`` and the checker ``cal_frag_owner_sva`` check every write-back and tag against a full-width allocation count in every test of ``tb_frag`` and ``tb_fce``. ``make formal`` proves the same at 2 sets to depth 9 (``frag_table``, task ``bounded``). The unit test ``frag_reserved_set_full`` fails and is a known failure.
+     - ``frag_generation_wrap`` (4,096 allocations in the set while the write-back is held, the reserved way never taken), ``frag_reserved_drop``, and at the top level ``fce_frag_stale_wb`` (first fragments held behind the result port while other series of their set are allocated and timed out, then ``FRAG_SET_FULL`` while every way is reserved). The assertions ``frag_wb_owner_current``, ``frag_wb_tag_unique``, ``frag_reserved_while_owed`` and ``frag_no_alloc_reserved`` in ``cal_frag_table_sva`` and the checker ``cal_frag_owner_sva`` check every write-back and tag against a full-width allocation count in every test of ``tb_frag`` and ``tb_fce``. ``make formal`` proves the same at 2 sets to depth 9 (``frag_table``, task ``bounded``). ``frag_reserved_set_full`` fills every way of a set with reservations and expects ``FRAG_SET_FULL`` for new series.
    * - F2
      - Two-fragment datagrams whose first fragments hit, one per cycle. Each datagram needs four slots of the single-port result RAM (the allocation write, the write-back read and write, the release read), so at most one fragment every two cycles is sustained, not one per cycle.
      - medium

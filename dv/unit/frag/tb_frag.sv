@@ -1356,7 +1356,8 @@ module tb_frag;
     add_piece(1110, 1'b1, 1'b1, 0, 64);
     add_piece(1111, 1'b0, 1'b1, 8, 64);
     add_piece(1100, 1'b0, 1'b0, 4, 8);
-    run_until_drained(0);
+    // The result of the last piece leaves at S10, after the loop sees the pipeline empty
+    run_until_drained(4);
     if (count_exception(EXC_FRAG_SET_FULL) != 3) fail("reserved set did not refuse new series");
 
     release_withheld();
