@@ -239,7 +239,6 @@ Each line is a missed target, a failing test, an unbuilt feature or a known weak
 - The signed-off layouts of ``cal_regs`` and ``cal_miss_tracker`` were made with 180 ps of clock insertion delay in the minimum input delay of a unit, the slow corner's figure after clock tree synthesis. Routed trees at the fast corner are shorter (88.2 ps in ``cal_regs``), so ``syn/constraint.sdc`` now takes 88 ps. The two layouts were timed again for hold with each corner's own smallest latency by ``syn/clock_latency.tcl`` and meet it, but they were not run again with the new SDC.
 - ``make gls`` needs about an hour on a shared host, because Verilator runs out of memory on the whole flattened netlist, so each unit is built as a library of its own. Only ``fce_line_rate`` has been run on the netlist.
 - Only the port checker ``cal_fce_sva`` runs at gate level. The unit, RAM wrapper and fragment connection checkers are bound to RTL modules or internal signals that the netlist does not have.
-- Two new fragment unit tests, ``frag_reserved_set_full`` and ``frag_last_short``, failed on their first run because they checked one or two cycles before the last result had left or the completed series had been freed. Their model and the RTL agreed on every result, and both now wait a few cycles before their final check.
 - Fragments stall the input. Two-fragment datagrams whose first fragments hit, with both pieces in one set, gave 6 input stall cycles in 4,000 headers at 77.5% of cycles and 14 at 100% (``make test``, ``fce_frag_rate``).
 - An entry stays reserved while its first fragment's result is inside the engine, which a held result port can stretch without bound. A set whose four ways are reserved refuses every new series with ``FRAG_SET_FULL`` until a write-back is taken, as ``doc/interface.rst`` specifies.
 - A cache hash key write (``hash_cache_flush``) clears every fragment entry, the reservations included. A write-back still owed would then reach a new series in the same entry. This cannot happen because the write is refused unless the engine is empty, but ``doc/interface.rst`` does not tie the two together, and only the checker ``cal_frag_owner_sva`` asserts it.
