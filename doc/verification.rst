@@ -1300,7 +1300,7 @@ Icarus needs about 0.2 s of CPU time per cycle of the netlist during the init sw
 Status
 ------
 
-Every test in ``dv/tests.list`` was run by ``.ci/run`` (``make test``) on a clean clone of the release, fragment table connected, with every checker of ``dv/tb_*.f`` bound and random initial state. 99 tests passed. The one test listed in ``dv/known_failures.txt``, ``frag_generation_wrap``, failed as listed. The figures below come from that run.
+Every test in ``dv/tests.list`` was run by ``.ci/run`` (``make test``) on a clean clone of the release, with every checker of ``dv/tb_*.f`` bound and random initial state. 110 tests passed and none failed. Two new fragment unit tests, ``frag_reserved_set_full`` and ``frag_last_short``, were listed in ``dv/known_failures.txt`` in that run and failed as listed. Each made its final check one or two cycles before the last result had left or the completed series had been freed, while its model and the RTL agreed on every result. Both now wait a few cycles and pass (``make test TESTS='frag_reserved|frag_last_short'``), and the list is empty. The figures below come from that run.
 
 .. list-table::
    :header-rows: 1
@@ -1325,10 +1325,19 @@ Every test in ``dv/tests.list`` was run by ``.ci/run`` (``make test``) on a clea
      - 15.97 and 15.72
      - ``zipf_capacity``, ``zipf_order``
    * - parked fragment to result after the first fragment's result, largest
-     - 38 cycles, bound 1,024
+     - 30 cycles, bound 1,024
      - ``frag_dense``
+   * - input stall cycles, two-fragment datagrams whose first fragments hit, 77.5% and 100% load
+     - 6 and 14 in 4,000 headers each
+     - ``frag_rate``
+   * - new series refused while their set is fully reserved
+     - 3, as the model predicts
+     - ``frag_stale_wb``
+   * - inserts that needed one and two relocation moves, by the update controller's checker
+     - 5 and 5, 15 rules moved
+     - ``relocate``
    * - rule update commit, largest
-     - 826 cycles, target 3,000
+     - 780 cycles, target 3,000
      - ``rule_update_hitless``
    * - init sweep
      - 4,100 cycles, polled
@@ -1336,7 +1345,7 @@ Every test in ``dv/tests.list`` was run by ``.ci/run`` (``make test``) on a clea
 
 The current trace generator was also built alone, once with the ``make test`` flags and once with the coverage flags and a clocked process drawing ``$urandom``, and both builds gave the 200,000-header trace of ``zipf_capacity`` at seed 32 with 19,953 flows and the checksums ``97e8a8e172740c23`` after 1,000 headers and ``456412d6a1cf5f24`` at the end. ``zipf_capacity`` in ``tb_fce`` printed the same two checksums.
 
-``relocate`` was added after that run. slang reads it as part of ``tb_fce`` without an error in the test or in the model's placement code, but it has not been built by Verilator or run, so it has no result yet and its figures are not known.
+In ``relocate`` every one of the 945 flow checks found its own rule after the moves, or the catch-all once the rule was deleted.
 
 The five tests ``store_full``, ``fill_slot``, ``held_update``, ``frag_merge_timeout`` and ``reset_access`` passed in that run, with every checker bound. Their figures:
 

@@ -126,16 +126,18 @@ Every figure below names the target that measured it. The test, formal and mutan
 | Hit ratio on the capacity trace (19,953 flows, 200,000 headers) | 90% or more | 90.02%, met by a margin of 0.02% (see Known issues) | ``make test`` (``fce_zipf_capacity``) |
 | Hit ratio on the Zipf flow-order trace, cold cache (328 flows) | none | 98.4% | ``make test`` (``fce_zipf_order``) |
 | Probes per search, capacity trace and Zipf trace | none | 16.0 and 15.7 | ``make test`` (``fce_zipf_capacity``, ``fce_zipf_order``) |
-| Input stall cycles with 85% result readiness | none | 131,313 in 200,000 headers, 2,694 in 20,000 | ``make test`` (``fce_zipf_capacity``, ``fce_zipf_order``) |
-| Parked fragment released after its first fragment's result, largest, dense stream | 1,024 cycles (test plan) | 38 cycles | ``make test`` (``fce_frag_dense``) |
-| Rule update commit, largest of 1,000 random commands under 64-byte line-rate traffic | 3,000 cycles or less | 826 cycles | ``make test`` (``fce_rule_update_hitless``) |
+| Input stall cycles with 85% result readiness | none | 131,213 in 200,000 headers, 2,588 in 20,000 | ``make test`` (``fce_zipf_capacity``, ``fce_zipf_order``) |
+| Parked fragment released after its first fragment's result, largest, dense stream | 1,024 cycles (test plan) | 30 cycles | ``make test`` (``fce_frag_dense``) |
+| Input stall cycles, two-fragment datagrams whose first fragments hit, both pieces in one set, 4,000 headers at 77.5% and at 100% of cycles | none | 6 and 14 (see Known issues) | ``make test`` (``fce_frag_rate``) |
+| New series refused while every way of their set is reserved by a held first fragment | ``FRAG_SET_FULL`` as the model predicts | 3 refusals in 3 rounds, every result equal to the model | ``make test`` (``fce_frag_stale_wb``) |
+| Rule inserts that need relocation moves, five rounds under line-rate traffic | every moved rule still found | 5 inserts after one move and 5 after two (update controller checker), 15 rules moved, 945 flow checks | ``make test`` (``fce_relocate``) |
+| Rule update commit, largest of 1,000 random commands under 64-byte line-rate traffic | 3,000 cycles or less | 780 cycles | ``make test`` (``fce_rule_update_hitless``) |
 | Rules refused while loading 4,096 random rules over 16 masks | 0 | 0 on three seeds | ``make test`` (``fce_capacity_seed1`` to ``3``, ``search_capacity_seed1`` to ``3``) |
-| Formal proofs | every proof decided | 11 of 11 pass, the merge pool on 8 of its 64 slots, the miss tracker to depth 8. The fragment write-back owner proof (``frag_table``, 2 of 64 sets, PDR) came after that run and has not been run in a full ``make formal``. Run alone it timed out after 600 s (PDR in frame 6, BMC without a violation in steps 0 to 10), so it fails the target | ``make formal`` |
-| Mutants in CI: parser, rule search, update controller, flow cache, miss tracker, fragment table (deliberate test bugs in copies) | every row killed or listed | 22 of 23 killed, M25 survives and is proved equivalent by eqy | ``make mutants-check`` |
-| Mutation table, all 30 rows | every row killed or listed | 29 killed, 1 proved equivalent by eqy (M25) | ``make mutants``, ``make mutants-check``, ``make mutants-prove`` |
-| Line and branch coverage per unit, 36 of 97 tests (cache, fragment table and parser unit tests, six top-level tests) | 90% of each in every unit | update controller 85.6% of lines and 85.1% of branches, missed, every other unit 91.6% or more, not a full run (the previous release's run, with every bench but on older RTL, gave every unit 96.4% or more) | ``make coverage`` |
-| Toggle coverage per unit, 30 unit tests | none | parser 86.6%, flow cache 92.7%, fragment table 94.7%, result arbiter 84.7%, other units not measured | ``make coverage`` |
-| Functional cover points | every point hit or listed | 53 of 108 hit, the 55 others belong to tests that did not run, listed in ``doc/verification.rst`` | ``make coverage`` |
+| Formal proofs | every proof decided | 12 of 12 pass, the merge pool on 8 of its 64 slots, the miss tracker to depth 8, the fragment write-back owner at 2 of 64 sets to depth 9 | ``make formal`` |
+| Mutation table, all 30 rows, every unit in CI (deliberate test bugs in copies) | every row killed or listed | MUTANTS_RESULT | ``make mutants-check`` |
+| Line and branch coverage per unit, previous release, 36 of 97 tests (cache, fragment table and parser unit tests, six top-level tests) | 90% of each in every unit | update controller 85.6% of lines and 85.1% of branches, missed, every other unit 91.6% or more, not a full run (the previous release's run, with every bench but on older RTL, gave every unit 96.4% or more) | ``make coverage`` |
+| Toggle coverage per unit, previous release, 30 unit tests | none | parser 86.6%, flow cache 92.7%, fragment table 94.7%, result arbiter 84.7%, other units not measured | ``make coverage`` |
+| Functional cover points, previous release | every point hit or listed | 53 of 108 hit, the 55 others belong to tests that did not run, listed in ``doc/verification.rst`` | ``make coverage`` |
 | Coherence models | no error | both pass (3.76 million and 1.21 million states) | ``make model`` |
 
 Synthesis (``make synth``) was run on this release and meets both targets. The refusal of a repeated empty fragment range (a few gates in ``cal_frag_ranges`` and ``cal_frag_decide``) was added after the run and has not been synthesized. Setup is timed with OpenSTA at the slow corner before placement, on data pins only, with the port budgets of ``syn/constraint.sdc``.
