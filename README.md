@@ -117,7 +117,7 @@ The flow writes a timing model of each abstract per corner, but its block suppor
 Measured results
 ----------------
 
-Every figure below names the target that measured it. The test, formal and mutant figures come from one run of ``.ci/run`` on a clean clone of the release tree (53 minutes on 8 cores, 162 checks passed, none failed), in which 99 tests passed and the one known failure failed as listed. After that run only documents, the layout scripts and ``make gls`` changed, and ``fce_zipf_capacity``, which passed in it, left the known failures. The tests print their figures on ``MEASURE`` lines in ``build/test/<test>.log``.
+Every figure below names the target that measured it. The test, formal and mutant figures come from one run of ``.ci/run`` on a clean clone of the release tree (42 minutes on 8 cores that also ran a synthesis and other builds, 181 checks passed, none failed), in which 110 tests passed and the two known failures of that tree failed as listed. After that run the two known failures, new unit tests that made their final check one or two cycles too early, were fixed in the testbench and pass (``make test TESTS='frag_reserved|frag_last_short'``), and only documents and the layout scripts changed besides. The tests print their figures on ``MEASURE`` lines in ``build/test/<test>.log``.
 
 | Figure | Target | Result | Measured by |
 |---|---|---|---|
@@ -134,7 +134,7 @@ Every figure below names the target that measured it. The test, formal and mutan
 | Rule update commit, largest of 1,000 random commands under 64-byte line-rate traffic | 3,000 cycles or less | 780 cycles | ``make test`` (``fce_rule_update_hitless``) |
 | Rules refused while loading 4,096 random rules over 16 masks | 0 | 0 on three seeds | ``make test`` (``fce_capacity_seed1`` to ``3``, ``search_capacity_seed1`` to ``3``) |
 | Formal proofs | every proof decided | 12 of 12 pass, the merge pool on 8 of its 64 slots, the miss tracker to depth 8, the fragment write-back owner at 2 of 64 sets to depth 9 | ``make formal`` |
-| Mutation table, all 30 rows, every unit in CI (deliberate test bugs in copies) | every row killed or listed | MUTANTS_RESULT | ``make mutants-check`` |
+| Mutation table, all 30 rows, every unit in CI (deliberate test bugs in copies) | every row killed or listed | 29 killed, M25 survives and is proved equivalent by eqy | ``make mutants-check`` |
 | Line and branch coverage per unit, previous release, 36 of 97 tests (cache, fragment table and parser unit tests, six top-level tests) | 90% of each in every unit | update controller 85.6% of lines and 85.1% of branches, missed, every other unit 91.6% or more, not a full run (the previous release's run, with every bench but on older RTL, gave every unit 96.4% or more) | ``make coverage`` |
 | Toggle coverage per unit, previous release, 30 unit tests | none | parser 86.6%, flow cache 92.7%, fragment table 94.7%, result arbiter 84.7%, other units not measured | ``make coverage`` |
 | Functional cover points, previous release | every point hit or listed | 53 of 108 hit, the 55 others belong to tests that did not run, listed in ``doc/verification.rst`` | ``make coverage`` |
@@ -259,4 +259,5 @@ Each line is a missed target, a failing test, an unbuilt feature or a known weak
 - Re-own at D is tested only at the top level, because the cache unit testbench's tracker stand-in has no predecessors. Fills ahead of their install (coherence case 5) are checked only through later hits, because the write order is not visible at the ports.
 - In ``cal_regs`` the command valid towards the update controller is not gated by reset. The controller is held in the same reset, so nothing can act on it, but no check covers it.
 - ``syn/synth.py`` run on a unit alone ends with a failure for the missing reset synchronizer flops, which exist only in ``cal_fce``. Its figures are still printed.
-- The aim of building ``tb_fce`` and ``tb_frag`` from a clean tree in under 5 minutes on 8 cores, and a mutant copy in under 3 minutes, has not been checked on 8 free cores. On the shared host at ``-j 2``, ``tb_fce`` verilates in 33 s of CPU and compiles in 760 s of CPU (6 minutes 23 seconds), ``tb_frag`` in 24 s and 151 s, and a one-line mutant copy of either builds in under a minute (``doc/verification.rst``, Build time).
+- The aim of building ``tb_fce`` and ``tb_frag`` from a clean tree in under 5 minutes on 8 cores, and a mutant copy in under 3 minutes, has not been checked on 8 free cores. On the shared host at ``-j 2``, ``tb_fce`` verilates in 33 s of CPU (490 s before the split) and compiles in 760 s of CPU, ``tb_frag`` in 24 s and 151 s, and a one-line mutant copy of either builds in under a minute (``doc/verification.rst``, Build time). In the release run of ``.ci/run``, with every testbench building at once on a host loaded to 12, the clean ``tb_fce`` build took 481 s.
+- ``.ci/run`` took 42 minutes in the release run, against the half hour that CI aims at, on a host that also ran a synthesis and test builds. ``make mutants-check`` of all 30 rows took from about 03:50 to 04:11 of that run, the longest share, with the eqy proof of M25 last.
