@@ -260,4 +260,4 @@ Each line is a missed target, a failing test, an unbuilt feature or a known weak
 - In ``cal_regs`` the command valid towards the update controller is not gated by reset. The controller is held in the same reset, so nothing can act on it, but no check covers it.
 - ``syn/synth.py`` run on a unit alone ends with a failure for the missing reset synchronizer flops, which exist only in ``cal_fce``. Its figures are still printed.
 - The aim of building ``tb_fce`` and ``tb_frag`` from a clean tree in under 5 minutes on 8 cores, and a mutant copy in under 3 minutes, has not been checked on 8 free cores. On the shared host at ``-j 2``, ``tb_fce`` verilates in 33 s of CPU (490 s before the split) and compiles in 760 s of CPU, ``tb_frag`` in 24 s and 151 s, and a one-line mutant copy of either builds in under a minute (``doc/verification.rst``, Build time). In the release run of ``.ci/run``, with every testbench building at once on a host loaded to 12, the clean ``tb_fce`` build took 481 s.
-- ``.ci/run`` took 42 minutes in the release run, against the half hour that CI aims at, on a host that also ran a synthesis and test builds. ``make mutants-check`` of all 30 rows took from about 03:50 to 04:11 of that run, the longest share, with the eqy proof of M25 last.
+- ``.ci/run`` took 42 minutes in the release run, against the half hour that CI aims at, on a host that also ran a synthesis and test builds. ``make mutants-check`` of all 30 rows took about its last 20 minutes, the longest share, with the eqy proof of M25 last.
