@@ -140,7 +140,7 @@ Every figure below names the target that measured it. The test, formal and mutan
 | Functional cover points, previous release | every point hit or listed | 53 of 108 hit, the 55 others belong to tests that did not run, listed in ``doc/verification.rst`` | ``make coverage`` |
 | Coherence models | no error | both pass (3.76 million and 1.21 million states) | ``make model`` |
 
-Synthesis (``make synth``) was run on this release and meets both targets. The refusal of a repeated empty fragment range (a few gates in ``cal_frag_ranges`` and ``cal_frag_decide``) was added after the run and has not been synthesized. Setup is timed with OpenSTA at the slow corner before placement, on data pins only, with the port budgets of ``syn/constraint.sdc``.
+The figures below come from ``make synth`` on the previous release, which met both targets. The fragment entry reservation of this release (a reserved bit per entry instead of a 12-bit generation in RAM, and an 8-bit fragment tag through the flow cache, the miss tracker and the result arbiter) has not been synthesized yet, so its flop count and slack are not measured. Setup is timed with OpenSTA at the slow corner before placement, on data pins only, with the port budgets of ``syn/constraint.sdc``.
 
 | Figure | Target | Result | Measured by |
 |---|---|---|---|
