@@ -1,7 +1,7 @@
 Calamansi-FCE
 =============
 
-Version 1.0. The ``ID`` register reads 0xCA1F0100 (device 0xCA1F, version 1.0).
+The ``ID`` register reads 0xCA1F0100 (device 0xCA1F, version 1.0). This tree is not yet release 1.0. Every feature is built and no data corruption or hang is known, but these release checks are still open: ``make pnr`` over the whole engine (five units and the top assembly have no finished layout), the gate-level test and the reset check from X on the final netlist, ``make synth`` on this RTL, and one full ``make coverage`` run.
 
 Calamansi-FCE is a receive flow classification engine for one 200 GbE port, written in SystemVerilog. It takes the first 128 bytes of every frame, one header per cycle at 384 MHz, and returns an action index, a 7-bit RSS queue and an exception code per packet handle. A 4-way, 2,048-entry flow cache carries most lookups. Misses are searched in a 4,096-rule ternary rule store organized as 16 mask groups (tuple space search), and rules can be inserted and deleted over APB4 while traffic runs.
 
@@ -247,6 +247,7 @@ Each line is a missed target, a failing test, an unbuilt feature or a known weak
 - ``doc/interface.rst`` does not say whether a non-empty range that contains a held empty range overlaps it (both models say it does), nor whether an expired series that the sweep has not yet freed still fills a way for another key's set-full check. The top-level tests avoid both cases.
 - ``tb_tracker`` checks each fragment tag against one made from the packet handle. The tag is now the 8-bit entry index, so handles alias and that check is weaker than before.
 - The sweep-bound assertion of ``tb_frag`` has one cycle of margin, because the unit testbench applies the hold request one cycle later than the engine does.
+- ``make synth`` has not been run on the RTL of this release, so the flop count and slack of the fragment entry reservation are not measured. The synthesis figures above are the previous release's.
 - ``make coverage`` was not run on this release, so the coverage figures above are the previous release's partial run on older RTL (36 of 97 tests). The update controller's relocation paths now have a top-level test, ``fce_relocate``, in which the controller's checker counts 5 inserts placed after one move and 5 after two, but the coverage of that run was not measured. Every cover bin of the new tests is unmeasured.
 - ``make formal`` proves the merge pool on slots 0 to 7 only (the proof over all 64 slots timed out after 600 s), the miss tracker to depth 8 only, and the fragment write-back owner at 2 of the 64 fragment sets to depth 9 only. The unbounded owner proof (``frag_table.sby`` task ``sets2``, PDR) is not decided after 600 s and is not part of the target.
 - The hash and register rows of the mutation table (M05, M06, M28 to M30) joined CI after ``make mutants MUTANT_UNITS="hash registers"`` killed all five, on the testbench before its build was split. ``make mutants-check MUTANT_UNITS="hash registers" MUTANT_JOBS=1 MUTANT_BUILD_JOBS=2`` killed them again on the split build in 5 minutes 38 seconds. Rows M07 to M11 and M15 to M22 were recorded before the last flow cache, rule search and update controller changes, and CI runs them again on every landing. M23 and M27 left the table because the fragment table lines they changed are gone, and M31 and M32 were drawn in their place. The table was first committed after its runs had started, although it was drawn before them.
