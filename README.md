@@ -1,7 +1,7 @@
 Calamansi-FCE
 =============
 
-The ``ID`` register reads 0xCA1F0100 (device 0xCA1F, version 1.0). This tree is not yet release 1.0. Every feature is built and no data corruption or hang is known, but these release checks are still open: ``make pnr`` over the whole engine (five units and the top assembly have no finished layout), the gate-level test and the reset check from X on the final netlist, ``make synth`` on this RTL, and one full ``make coverage`` run.
+The ``ID`` register reads 0xCA1F0100 (device 0xCA1F, version 1.0). This tree is not yet release 1.0. Every feature is built and no data corruption or hang is known, but these release checks are still open: ``make pnr`` over the whole engine (five units and the top assembly have no finished layout), the gate-level test and the reset check from X on the final netlist, and one full ``make coverage`` run.
 
 Calamansi-FCE is a receive flow classification engine for one 200 GbE port, written in SystemVerilog. It takes the first 128 bytes of every frame, one header per cycle at 384 MHz, and returns an action index, a 7-bit RSS queue and an exception code per packet handle. A 4-way, 2,048-entry flow cache carries most lookups. Misses are searched in a 4,096-rule ternary rule store organized as 16 mask groups (tuple space search), and rules can be inserted and deleted over APB4 while traffic runs.
 
@@ -140,30 +140,30 @@ Every figure below names the target that measured it. The test, formal and mutan
 | Functional cover points, previous release | every point hit or listed | 53 of 108 hit, the 55 others belong to tests that did not run, listed in ``doc/verification.rst`` | ``make coverage`` |
 | Coherence models | no error | both pass (3.76 million and 1.21 million states) | ``make model`` |
 
-The figures below come from ``make synth`` on the previous release, which met both targets. The fragment entry reservation of this release (a reserved bit per entry instead of a 12-bit generation in RAM, and an 8-bit fragment tag through the flow cache, the miss tracker and the result arbiter) has not been synthesized yet, so its flop count and slack are not measured. Setup is timed with OpenSTA at the slow corner before placement, on data pins only, with the port budgets of ``syn/constraint.sdc``.
+``make synth`` was run on the RTL of this release, the fragment entry reservation included, and meets both targets. Setup is timed with OpenSTA at the slow corner before placement, on data pins only, with the port budgets of ``syn/constraint.sdc``.
 
 | Figure | Target | Result | Measured by |
 |---|---|---|---|
-| Flip-flops outside SRAM macros | 40,000 or less | 37,155 | ``make synth`` |
-| Worst setup slack at 384 MHz, slow corner, after synthesis, data pins only | 0 ps or more | +359.1 ps, no failing endpoint | ``make synth`` |
-| Cells and SRAM macros | none | 345,615 cells, 124 macros, no latch | ``make synth`` |
+| Flip-flops outside SRAM macros | 40,000 or less | 36,354 | ``make synth`` |
+| Worst setup slack at 384 MHz, slow corner, after synthesis, data pins only | 0 ps or more | +142.5 ps, no failing endpoint | ``make synth`` |
+| Cells and SRAM macros | none | 342,872 cells, 124 macros, no latch | ``make synth`` |
 
 Per unit, from the same ``make synth`` run (worst setup slack of the paths that end in the unit):
 
 | Unit | Cells | Flip-flops | Macros | Worst setup slack |
 |---|---|---|---|---|
-| ``cal_parser`` | 50,385 | 9,194 | 0 | +1,297.5 ps |
-| ``cal_hash`` | 33,727 | 2,819 | 0 | +1,360.7 ps |
-| ``cal_flow_cache`` | 77,873 | 8,517 | 32 | +787.5 ps |
-| ``cal_frag_table`` | 77,416 | 5,078 | 36 | +359.1 ps |
-| ``cal_miss_tracker`` | 34,568 | 5,803 | 0 | +599.1 ps |
-| ``cal_rule_search`` | 36,294 | 2,634 | 56 | +810.0 ps |
-| ``cal_update_ctrl`` | 21,057 | 1,117 | 0 | +632.2 ps |
-| ``cal_result_arb`` | 1,856 | 300 | 0 | +1,450.4 ps |
-| ``cal_regs`` | 12,418 | 1,691 | 0 | +557.5 ps |
-| top level (ports, reset synchronizer) | 21 | 2 | 0 | +602.3 ps |
+| ``cal_parser`` | 50,525 | 9,194 | 0 | +1,349.5 ps |
+| ``cal_hash`` | 33,727 | 2,819 | 0 | +1,388.3 ps |
+| ``cal_flow_cache`` | 77,984 | 8,505 | 32 | +662.5 ps |
+| ``cal_frag_table`` | 78,563 | 5,129 | 36 | +284.0 ps |
+| ``cal_miss_tracker`` | 31,079 | 5,011 | 0 | +183.9 ps |
+| ``cal_rule_search`` | 35,947 | 2,634 | 56 | +360.2 ps |
+| ``cal_update_ctrl`` | 21,057 | 1,117 | 0 | +603.2 ps |
+| ``cal_result_arb`` | 1,545 | 252 | 0 | +1,466.8 ps |
+| ``cal_regs`` | 12,418 | 1,691 | 0 | +142.5 ps |
+| top level (ports, reset synchronizer) | 27 | 2 | 0 | +629.3 ps |
 
-The worst path of the engine starts at the fragment table's state RAM read register, runs through the fragment decision at D and the flow cache's hold logic and ends in the fragment table's head register. Its slack leaves about 14% of the cycle for wiring after placement, which only a layout of the fragment table will show.
+The worst path of the engine starts at the fragment table's state RAM read register and ends in a counter latch of ``cal_regs``. The narrower fragment tag took about 800 flops out of the miss tracker and the result arbiter. The slack leaves about 5% of the cycle for wiring on that path, which only a layout of the engine will show.
 
 Gate-level results
 ------------------
@@ -247,7 +247,6 @@ Each line is a missed target, a failing test, an unbuilt feature or a known weak
 - ``doc/interface.rst`` does not say whether a non-empty range that contains a held empty range overlaps it (both models say it does), nor whether an expired series that the sweep has not yet freed still fills a way for another key's set-full check. The top-level tests avoid both cases.
 - ``tb_tracker`` checks each fragment tag against one made from the packet handle. The tag is now the 8-bit entry index, so handles alias and that check is weaker than before.
 - The sweep-bound assertion of ``tb_frag`` has one cycle of margin, because the unit testbench applies the hold request one cycle later than the engine does.
-- ``make synth`` has not been run on the RTL of this release, so the flop count and slack of the fragment entry reservation are not measured. The synthesis figures above are the previous release's.
 - ``make coverage`` was not run on this release, so the coverage figures above are the previous release's partial run on older RTL (36 of 97 tests). The update controller's relocation paths now have a top-level test, ``fce_relocate``, in which the controller's checker counts 5 inserts placed after one move and 5 after two, but the coverage of that run was not measured. Every cover bin of the new tests is unmeasured.
 - ``make formal`` proves the merge pool on slots 0 to 7 only (the proof over all 64 slots timed out after 600 s), the miss tracker to depth 8 only, and the fragment write-back owner at 2 of the 64 fragment sets to depth 9 only. The unbounded owner proof (``frag_table.sby`` task ``sets2``, PDR) is not decided after 600 s and is not part of the target.
 - The hash and register rows of the mutation table (M05, M06, M28 to M30) joined CI after ``make mutants MUTANT_UNITS="hash registers"`` killed all five, on the testbench before its build was split. ``make mutants-check MUTANT_UNITS="hash registers" MUTANT_JOBS=1 MUTANT_BUILD_JOBS=2`` killed them again on the split build in 5 minutes 38 seconds. Rows M07 to M11 and M15 to M22 were recorded before the last flow cache, rule search and update controller changes, and CI runs them again on every landing. M23 and M27 left the table because the fragment table lines they changed are gone, and M31 and M32 were drawn in their place. The table was first committed after its runs had started, although it was drawn before them.
