@@ -589,7 +589,7 @@ The fragment table gives non-first fragments, which carry no ports, the result o
 The table holds 256 series in 64 sets of 4 ways, indexed by the fragment set hash. A series matches a fragment when its series key and scope are equal. Each series records up to 8 disjoint byte ranges, the total datagram length once the last fragment is seen, and the result once its first fragment's result is known. Up to 64 fragments can be parked across all series. A marked fragment without a parser exception is handled at D as follows.
 
 * A fragment whose set holds no matching live series allocates one in a way that neither holds a live series nor is reserved. When every way of the set holds a live series or is reserved, it gets ``FRAG_SET_FULL``.
-* The fragment's byte range is offset * 8 up to offset * 8 + payload length. The range gets ``FRAG_OVERLAP`` when it overlaps a recorded range, when it is an empty range equal to a recorded empty range, when it ends beyond a known total length, or when it belongs to a last fragment (MF or M clear) and its end differs from a known total length or lies below the end of a recorded range. A range that would be the series' ninth disjoint range gets ``FRAG_RANGE_FULL``. Otherwise its range is recorded, and adjacent ranges merge.
+* The fragment's byte range is offset * 8 up to offset * 8 + payload length. The range gets ``FRAG_OVERLAP`` when it overlaps a recorded range (each starts before the other ends, so an empty range at byte p overlaps a range that starts before p and ends after p, and the other way round), when it is an empty range equal to a recorded empty range, when it ends beyond a known total length, or when it belongs to a last fragment (MF or M clear) and its end differs from a known total length or lies below the end of a recorded range. A range that would be the series' ninth disjoint range gets ``FRAG_RANGE_FULL``. Otherwise its range is recorded, and adjacent ranges merge.
 * A series has one first fragment. A first fragment of a series that has already accepted a first fragment gets ``FRAG_OVERLAP``, whether or not either of them is empty, and writes nothing back. Every fragment of a series that receives the series result therefore receives the same one.
 * A fragment that gets one of these codes changes nothing in the series.
 * The first fragment is classified through the cache like any packet, and its result (action and queue, or exception code) is written back to its series when known.
@@ -612,7 +612,7 @@ When a series is freed while its entry is reserved, by the sweep or by a lookup 
 Timeouts
 ~~~~~~~~
 
-Series age in ticks of ``FRAG_PRESCALE`` + 1 cycles. The age of a series is the number of ticks since the cycle in which it was allocated at D, and the series is expired from the first cycle in which its age exceeds ``FRAG_TIMEOUT``. That cycle lies between ``FRAG_TIMEOUT`` * (``FRAG_PRESCALE`` + 1) + 1 and (``FRAG_TIMEOUT`` + 1) * (``FRAG_PRESCALE`` + 1) cycles after the allocation. A lookup at D that finds its series expired treats it as absent and frees it. Otherwise a background sweep frees it, at the latest 1,538 cycles after the cycle in which it became expired, because the sweep visits every set that holds a live series at least once in every 1,536 cycles (64 sets of at most 24 cycles each). Each parked fragment of a freed series leaves with ``FRAG_TIMEOUT``, ``EXCEPTION_ACTION`` and queue 0.
+Series age in ticks of ``FRAG_PRESCALE`` + 1 cycles. The age of a series is the number of ticks since the cycle in which it was allocated at D, and the series is expired from the first cycle in which its age exceeds ``FRAG_TIMEOUT``. That cycle lies between ``FRAG_TIMEOUT`` * (``FRAG_PRESCALE`` + 1) + 1 and (``FRAG_TIMEOUT`` + 1) * (``FRAG_PRESCALE`` + 1) cycles after the allocation. An expired series is not live. A lookup at D frees every expired series of its set, its own or another key's, and a way freed so can take the lookup's new series in the same cycle unless it is reserved. Otherwise a background sweep frees it, at the latest 1,538 cycles after the cycle in which it became expired, because the sweep visits every set that holds a live series at least once in every 1,536 cycles (64 sets of at most 24 cycles each). Each parked fragment of a freed series leaves with ``FRAG_TIMEOUT``, ``EXCEPTION_ACTION`` and queue 0.
 
 Registers
 ---------
