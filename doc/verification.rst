@@ -58,17 +58,17 @@ The model applies the range rules of the specification exactly: an overlap, an e
 
 The specification leaves some fragment outcomes to timing. For those the model keeps the set of allowed outcomes and checks each result against it. It never takes an outcome from the design. The model knows the cycle of every acceptance and every result transfer, and uses these rules:
 
-* A series is expired from ``FRAG_TIMEOUT`` * (``FRAG_PRESCALE`` + 1) + 1 cycles after its allocation at D, and surely from (``FRAG_TIMEOUT`` + 1) * (``FRAG_PRESCALE`` + 1) cycles. Both edges are widened by 64 cycles to cover the distance from acceptance to D. A lookup treats a series that may be expired as undecided.
-* The sweep frees an expired series within 1,538 cycles of its expiry. A series may hold a write-back until then, because a write-back and the timeout of its series are unordered.
+* A series is expired from ``FRAG_TIMEOUT`` * (``FRAG_PRESCALE`` + 1) + 1 cycles after its allocation at D, and surely from (``FRAG_TIMEOUT`` + 1) * (``FRAG_PRESCALE`` + 1) cycles. Both edges are widened by 64 cycles to cover the distance from acceptance to D. A lookup treats a series that may be expired as undecided. A series that is surely expired is not live, so its way is free for a new series of any key unless its entry is reserved.
+* The sweep frees an expired series within 1,538 cycles of its expiry. A series may hold a write-back until then, because a write-back and the timeout of its series are unordered. A lookup of its set frees it earlier. Once a fragment of the set is accepted after the series is surely expired, we take the series as freed 74 cycles after that acceptance (the 10 cycles to D and the 64-cycle margin), the same bound on the distance to D that the held result port relies on.
 * A first fragment without a parser code reserves its entry from its D cycle. The reservation surely lasts while the result port is held with another result offered, which the tests declare to the model, and surely ends when the lookup's D comes 64 cycles after the transfer of the first fragment's result. In between it may or may not hold. A freed series whose entry is reserved still fills its way.
 * A complete series may be freed from the D stage of its first fragment on. It is taken as freed for certain 64 cycles after the results of its first fragment and of every fragment that waited on it have been transferred, because the write-back happens when the first fragment's result enters the result port register.
 * A complete series is present for certain while it surely still holds parked fragments. We count its waiting fragments whose results are still open and subtract 11 (one result a cycle until the new header reaches D) and 16 (a generous bound on results between the table and the port). A positive remainder means the series cannot have been freed.
 * A fragment that waits on its series leaves with the series result when the first fragment was accepted while the series was present, and only after the first fragment's own result has been transferred, or after its D stage for a first fragment with a parser code. The write-back can come no earlier than the D stage of the first fragment and the transfer of the result before it. When that is after the series was surely freed, the write-back was dropped and the waiting fragments must leave with ``FRAG_TIMEOUT``.
-* A waiting fragment may leave with ``FRAG_TIMEOUT`` when its result is transferred after the earliest expiry, unless the first fragment's result left the engine more than the release bound (1,024 cycles, below) before that expiry. In tests that keep ``res_ready`` high, it must also be transferred within 256 cycles of the sweep bound.
+* A waiting fragment may leave with ``FRAG_TIMEOUT`` when its result is transferred after the earliest expiry, unless the first fragment's result left the engine more than the release bound (1,024 cycles, below) before that expiry. In tests that keep ``res_ready`` high, it must also be transferred within 256 cycles of the time by which its series was surely freed, by the sweep or by a lookup.
 * ``FRAG_PARK_FULL`` is predicted when 64 fragments are parked for certain, that is, their series has no first fragment yet. ``FRAG_SET_FULL`` is predicted when four ways of the set hold a series or a reservation for certain.
 * A fragment that overlaps a complete series which may already have been freed is allowed ``FRAG_OVERLAP`` or a new series, in which it waits and later times out.
 
-A lookup inside a timeout window, a set that may or may not be full and a park pool that may or may not be full are reported as errors, because the tests are built to avoid them. The tests pick fragment IDs so that a set never holds more than two series or reservations they did not intend, keep fewer than 56 fragments waiting, and keep every arrival of a series well inside its lifetime or well after it. The pieces that a test cuts can be empty or shorter than the minimum frame. Such a frame is padded, and the test sets its IP length back to the piece. An overlapping piece that a test makes up lies 8 bytes into a piece, so it never spans an empty range alone, where the specification does not say whether a range overlaps.
+A lookup inside a timeout window, a set that may or may not be full and a park pool that may or may not be full are reported as errors, because the tests are built to avoid them. The tests pick fragment IDs so that a set never holds more than two series or reservations they did not intend, keep fewer than 56 fragments waiting, and keep every arrival of a series well inside its lifetime or well after it. The pieces that a test cuts can be empty or shorter than the minimum frame. Such a frame is padded, and the test sets its IP length back to the piece. An overlapping piece that ``frag_series`` makes up lies 8 bytes into a piece of 16 bytes or more, so it never spans an empty range alone. Empty ranges inside and at the edges of recorded ranges have their own directed test, ``frag_empty_ranges``.
 
 The parser part of the model follows the cut-header and precedence rules of the specification. A header whose length field lies at byte 128 or above is taken at its minimum length, and a field check is made only when every byte it reads lies below byte 128. The model is checked against the parser case file by the ``parser_model`` test, which needs no RTL.
 
@@ -427,6 +427,12 @@ Every test runs ``tb_fce`` with a fixed seed from ``dv/tests.list``, from random
    * - ``frag_rate``
      - Two-fragment datagrams of 256 warm flows, so each first fragment hits, 2,000 at 77.5% of cycles and 2,000 back to back, each a new series in a set with a free way, ``res_ready`` always high. Results and counters exact. Stall cycles are reported, with no target.
      - ``frag_rate_stall_cycles_*``, ``frag_rate_cycles_*``
+   * - ``frag_empty_ranges``
+     - Three directed cases in two rounds, with ``res_ready`` high always and half the cycles, 4-cycle ticks and a lifetime of 150 ticks. Empty ranges held alone, then a piece that strictly contains one (``FRAG_OVERLAP``), pieces that end or start at one (taken and merged), a recorded piece with an empty range strictly inside it (``FRAG_OVERLAP``, also inside the last piece) and at each of its edges (taken), and a first fragment and a last fragment that strictly contain an empty range (``FRAG_OVERLAP``) and are then taken cut at it. Every datagram completes, so the pieces carry the first fragment's result. The test checks that the model predicts the outcome each case needs.
+     -
+   * - ``frag_expired_ways``
+     - Four parked pieces of four series fill a set, and as soon as the model takes them as expired a first fragment, three pieces of other new series and a fifth new series come to that set, with ``res_ready`` always high. The first four are taken and the fifth gets ``FRAG_SET_FULL``, and the old pieces must leave with ``FRAG_TIMEOUT`` within 256 cycles of the lookup's bound. Each round's new series are the next round's expired ones, three rounds in each of two sets. Then two rounds with the result port held behind a MAC error result, in which a first fragment reserves one way and its series and three others expire. A new first fragment and two new pieces take the three other ways, a fourth series gets ``FRAG_SET_FULL``, and the piece behind the held first fragment must time out, because its series was freed before the write-back. Whether the sweep had already freed the old series cannot be seen, so the test counts the rounds in which every old piece was still parked when the new first fragment was accepted.
+     - ``frag_unswept_rounds``, ``frag_old_pieces_open``
    * - ``store_full``
      - Six TCP flows whose keys, under a group mask of both IPv4 addresses and both ports, have equal 32-bit store hashes, so all six rules have the same two candidate rows. The test finds them from the null space of the store hash, which is linear, using the store's fixed key from ``cal_search_pkg``. Four inserts fill the rows and must succeed. The fifth and sixth, at top priority, must be refused with ``pslverr`` and ``RULE_STATUS`` 5, because every resident's other row is the same full row. A delete frees a slot and the fifth is then taken, and the sixth is refused again. Traffic on all six flows after each command shows that a refused rule was not stored (a low-priority rule matches every flow), and counters are exact.
      - ``rules_refused_full``

@@ -38,6 +38,7 @@ class cal_frag_series;
   longint expire_min;
   longint expire_max;
   longint sweep_max;  // freed by now whatever the lookups
+  longint free_max;  // the sweep bound, or earlier once a lookup of its set finds it expired
   int range_start[$];
   int range_end[$];
   int total_len;
@@ -65,6 +66,7 @@ class cal_frag_series;
     expire_min = now + longint'(timeout) * tick + 1 - CAL_FRAG_EDGE_MARGIN;
     expire_max = now + (longint'(timeout) + 1) * tick + CAL_FRAG_EDGE_MARGIN;
     sweep_max = expire_max + CAL_FRAG_D_OFFSET + CAL_FRAG_SWEEP_BOUND;
+    free_max = sweep_max;
     total_len = -1;
     phantom = 1'b0;
     first_seen = 1'b0;
@@ -287,11 +289,27 @@ class cal_model_frag;
     reserved_in_set = held;
   endfunction
 
-  // Freed series leave the list once their entry is no longer reserved.
+  // Freed series leave the list once their entry is no longer reserved. A series with waiting
+  // fragments stays, so that a later lookup of its set can bring its freeing forward.
   function void prune(longint now);
     for (int index = entries.size() - 1; index >= 0; index--) begin
       if (now >= entries[index].expire_max) entries[index].timed_out = 1'b1;
-      if (entries[index].occupancy(now, frozen) == 0) entries.delete(index);
+      if (entries[index].occupancy(now, frozen) == 0 && entries[index].waiting.size() == 0) begin
+        entries.delete(index);
+      end
+    end
+  endfunction
+
+  // A lookup frees every expired series of its set at its D, which comes within the edge margin
+  // of D_OFFSET after acceptance, as the freeze also assumes.
+  function void free_expired(int set, longint now);
+    longint freed;
+    freed = now + CAL_FRAG_D_OFFSET + CAL_FRAG_EDGE_MARGIN;
+    foreach (entries[index]) begin
+      if (entries[index].set == set && now >= entries[index].expire_max &&
+          freed < entries[index].free_max) begin
+        entries[index].free_max = freed;
+      end
     end
   endfunction
 
@@ -317,6 +335,7 @@ class cal_model_frag;
     end
 
     // Series lookup
+    free_expired(set, now);
     prune(now);
     found = -1;
     foreach (entries[index]) begin
@@ -486,7 +505,7 @@ class cal_model_frag;
     // The series result, in acceptance order, only after the first fragment's result and only
     // when the write-back can have come before the series was surely freed
     result_allowed = series.first_seen && !series.phantom && series.first_done >= 0 &&
-        series.writeback_min < series.sweep_max;
+        series.writeback_min < series.free_max;
     if (result_allowed && observed == series.result) begin
       if (series.waiting.size() != 0 && series.waiting[0] < item.order) begin
         return $sformatf("fragment handle %0d left before an earlier fragment of series %0d",
@@ -513,10 +532,10 @@ class cal_model_frag;
       if (item.either) either_timeout++;
       if (now - item.accept_cycle > park_max) park_max = now - item.accept_cycle;
       if (now - series.sweep_max > timeout_late_max) timeout_late_max = now - series.sweep_max;
-      if (sweep_checked && now > series.sweep_max + CAL_FRAG_TIMEOUT_RELEASE) begin
+      if (sweep_checked && now > series.free_max + CAL_FRAG_TIMEOUT_RELEASE) begin
         return $sformatf(
-            "fragment handle %0d of series %0d: FRAG_TIMEOUT %0d cycles after the sweep bound",
-            handle, series.serial, now - series.sweep_max);
+            "fragment handle %0d of series %0d: FRAG_TIMEOUT %0d cycles after it was surely freed",
+            handle, series.serial, now - series.free_max);
       end
       return "";
     end
@@ -530,8 +549,8 @@ class cal_model_frag;
       message = {
         message,
         $sformatf(
-            " series expired by %0d, write-back not before %0d",
-            series.expire_max,
+            " series freed by %0d, write-back not before %0d",
+            series.free_max,
             series.writeback_min
         )
       };

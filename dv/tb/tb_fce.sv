@@ -641,6 +641,7 @@ module tb_fce;
   `CAL_TESTS(cal_tests_frag_rules, cal_tests_frag, "tests/cal_test_frag_rules.svh")
   `CAL_TESTS(cal_tests_frag_stale, cal_tests_frag, "tests/cal_test_frag_stale.svh")
   `CAL_TESTS(cal_tests_frag_rate, cal_tests_frag, "tests/cal_test_frag_rate.svh")
+  `CAL_TESTS(cal_tests_frag_edges, cal_tests_frag_rules, "tests/cal_test_frag_edges.svh")
   `CAL_TESTS(cal_tests_reset_access, cal_tests_reset, "tests/cal_test_reset_access.svh")
   `CAL_TESTS(cal_tests_relocate, cal_tests_common, "tests/cal_test_relocate.svh")
 
@@ -712,6 +713,8 @@ module tb_fce;
       "frag_rules": `CAL_RUN(cal_tests_frag_rules, test_frag_rules)
       "frag_stale_wb": `CAL_RUN(cal_tests_frag_stale, test_frag_stale_wb)
       "frag_rate": `CAL_RUN(cal_tests_frag_rate, test_frag_rate)
+      "frag_empty_ranges": `CAL_RUN(cal_tests_frag_edges, test_frag_empty_ranges)
+      "frag_expired_ways": `CAL_RUN(cal_tests_frag_edges, test_frag_expired_ways)
       "reset_access": `CAL_RUN(cal_tests_reset_access, test_reset_access)
       "relocate": `CAL_RUN(cal_tests_relocate, test_relocate)
       default: $fatal(1, "unknown test %s", test_name);

@@ -117,6 +117,18 @@ function automatic int frag_place(inout cal_frame_t frame, input bit inner, inpu
   end
 endfunction
 
+// Draws a fragment ID that puts the datagram's series in the given set.
+function automatic frag_datagram_t frag_in_set(input frag_datagram_t datagram, input int set);
+  do begin
+    cal_frame_level_t level;
+    level = datagram.frame.outer;
+    level.fragment_id = 32'(frag_next_id);
+    frag_next_id++;
+    datagram.frame.outer = level;
+  end while (model.frag_set(frag_info(datagram.frame, 1'b0, 0).series) != set);
+  return datagram;
+endfunction
+
 // Length of a short piece in 8-byte units: empty, below the 48 bytes of a full piece, or full.
 function automatic int frag_short_units();
   int draw;

@@ -1,16 +1,4 @@
 // RESERVED ENTRIES WHILE FIRST FRAGMENTS WAIT
-// Draws a fragment ID that puts the datagram's series in the given set.
-function automatic frag_datagram_t frag_in_set(input frag_datagram_t datagram, input int set);
-  do begin
-    cal_frame_level_t level;
-    level = datagram.frame.outer;
-    level.fragment_id = 32'(frag_next_id);
-    frag_next_id++;
-    datagram.frame.outer = level;
-  end while (model.frag_set(frag_info(datagram.frame, 1'b0, 0).series) != set);
-  return datagram;
-endfunction
-
 // The result port is held with a MAC error result offered, so no first fragment's result can
 // enter the port register. Two first fragments miss and reserve their entries, their series
 // time out, and the other two ways of the set take new series again and again. A third new
