@@ -6,7 +6,7 @@ localparam int FragEdgeTimeout = 150;
 task automatic test_frag_empty_ranges();
   cal_frame_t     flows[$];
   frag_datagram_t datagram;
-  int             inside;
+  int             empty_offset;
   frag_setup(FragEdgePrescale, FragEdgeTimeout);
   for (int index = 0; index < 8; index++) flows.push_back(random_frame(50, 60));
   frag_rules(flows, 16);
@@ -17,16 +17,16 @@ task automatic test_frag_empty_ranges();
 
     // Held empty ranges, then a piece around one, and pieces that end or start at them
     datagram = frag_split(flows[0+4*round], 1'b0, 0, 4);
-    inside = datagram.offsets[1] + 2;
-    frag_probe(frag_cut(datagram, inside, 0, 1'b1), 0, EXC_NONE, 1'b1, "empty range");
+    empty_offset = datagram.offsets[1] + 2;
+    frag_probe(frag_cut(datagram, empty_offset, 0, 1'b1), 0, EXC_NONE, 1'b1, "empty range");
     frag_probe(frag_bytes(datagram, 1), 0, EXC_FRAG_OVERLAP, 1'b0, "piece around an empty range");
     frag_probe(frag_cut(datagram, datagram.offsets[1], 16, 1'b1), 0, EXC_NONE, 1'b1,
                "piece ending at an empty range");
-    frag_probe(frag_cut(datagram, inside, datagram.payloads[1] - 16, 1'b1), 0, EXC_NONE, 1'b1,
+    frag_probe(frag_cut(datagram, empty_offset, datagram.payloads[1] - 16, 1'b1), 0, EXC_NONE, 1'b1,
                "rest of the piece");
-    inside = datagram.offsets[2] + 2;
-    frag_probe(frag_cut(datagram, inside, 0, 1'b1), 0, EXC_NONE, 1'b1, "second empty range");
-    frag_probe(frag_cut(datagram, inside, datagram.payloads[2] - 16, 1'b1), 0, EXC_NONE, 1'b1,
+    empty_offset = datagram.offsets[2] + 2;
+    frag_probe(frag_cut(datagram, empty_offset, 0, 1'b1), 0, EXC_NONE, 1'b1, "second empty range");
+    frag_probe(frag_cut(datagram, empty_offset, datagram.payloads[2] - 16, 1'b1), 0, EXC_NONE, 1'b1,
                "piece starting at an empty range");
     frag_probe(frag_cut(datagram, datagram.offsets[2], 16, 1'b1), 0, EXC_NONE, 1'b1,
                "start of the piece");
