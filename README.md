@@ -244,7 +244,7 @@ Each line is a missed target, a failing test, an unbuilt feature or a known weak
 - Fragments stall the input. Two-fragment datagrams whose first fragments hit, with both pieces in one set, gave 6 input stall cycles in 4,000 headers at 77.5% of cycles and 14 at 100% (``make test``, ``fce_frag_rate``).
 - An entry stays reserved while its first fragment's result is inside the engine, which a held result port can stretch without bound. A set whose four ways are reserved refuses every new series with ``FRAG_SET_FULL`` until a write-back is taken, as ``doc/interface.rst`` specifies.
 - A cache hash key write (``hash_cache_flush``) clears every fragment entry, the reservations included. A write-back still owed would then reach a new series in the same entry. This cannot happen because the write is refused unless the engine is empty, but ``doc/interface.rst`` does not tie the two together, and only the checker ``cal_frag_owner_sva`` asserts it.
-- ``doc/interface.rst`` does not say whether a non-empty range that contains a held empty range overlaps it (both models say it does), nor whether an expired series that the sweep has not yet freed still fills a way for another key's set-full check. The top-level tests avoid both cases.
+- Two fragment rules of ``doc/interface.rst`` have new top-level tests that have not yet been run on this tree: a range strictly around a held empty range, or an empty range strictly inside a recorded one, overlaps it (``fce_frag_empty_ranges``), and an expired series that the sweep has not yet freed leaves its way to another key's new series (``fce_frag_expired_ways``). Whether the sweep had already freed the expired series when the new series came is not visible at the ports, so ``fce_frag_expired_ways`` reports the rounds in which every old piece was still parked at that time, with no target.
 - ``tb_tracker`` checks each fragment tag against one made from the packet handle. The tag is now the 8-bit entry index, so handles alias and that check is weaker than before.
 - The sweep-bound assertion of ``tb_frag`` has one cycle of margin, because the unit testbench applies the hold request one cycle later than the engine does.
 - ``make coverage`` was not run on this release, so the coverage figures above are the previous release's partial run on older RTL (36 of 97 tests). The update controller's relocation paths now have a top-level test, ``fce_relocate``, in which the controller's checker counts 5 inserts placed after one move and 5 after two, but the coverage of that run was not measured. Every cover bin of the new tests is unmeasured.
