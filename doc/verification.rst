@@ -1339,6 +1339,9 @@ Every test in ``dv/tests.list`` was run by ``.ci/run`` (``make test``) on a clea
    * - new series refused while their set is fully reserved
      - 3, as the model predicts
      - ``frag_stale_wb``
+   * - rounds in which every old piece was still parked when a new series came to the set of the expired series
+     - 4 of 6 (14 of 20 pieces)
+     - ``frag_expired_ways``
    * - inserts that needed one and two relocation moves, by the update controller's checker
      - 5 and 5, 15 rules moved
      - ``relocate``
