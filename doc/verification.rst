@@ -431,7 +431,7 @@ Every test runs ``tb_fce`` with a fixed seed from ``dv/tests.list``, from random
      - Three directed cases in two rounds, with ``res_ready`` high always and half the cycles, 4-cycle ticks and a lifetime of 150 ticks. Empty ranges held alone, then a piece that strictly contains one (``FRAG_OVERLAP``), pieces that end or start at one (taken and merged), a recorded piece with an empty range strictly inside it (``FRAG_OVERLAP``, also inside the last piece) and at each of its edges (taken), and a first fragment and a last fragment that strictly contain an empty range (``FRAG_OVERLAP``) and are then taken cut at it. Every datagram completes, so the pieces carry the first fragment's result. The test checks that the model predicts the outcome each case needs.
      -
    * - ``frag_expired_ways``
-     - Four parked pieces of four series fill a set, and as soon as the model takes them as expired a first fragment, three pieces of other new series and a fifth new series come to that set, with ``res_ready`` always high. The first four are taken and the fifth gets ``FRAG_SET_FULL``, and the old pieces must leave with ``FRAG_TIMEOUT`` within 256 cycles of the lookup's bound. Each round's new series are the next round's expired ones, three rounds in each of two sets. Then two rounds with the result port held behind a MAC error result, in which a first fragment reserves one way and its series and three others expire. A new first fragment and two new pieces take the three other ways, a fourth series gets ``FRAG_SET_FULL``, and the piece behind the held first fragment must time out, because its series was freed before the write-back. Whether the sweep had already freed the old series cannot be seen, so the test counts the rounds in which every old piece was still parked when the new first fragment was accepted.
+     - Four parked pieces of four series fill a set, and as soon as the model takes them as expired a first fragment, three pieces of other new series and a fifth new series come to that set, with ``res_ready`` always high. The first four are taken and the fifth gets ``FRAG_SET_FULL``, and the old pieces must leave with ``FRAG_TIMEOUT`` within 256 cycles of the time by which that lookup freed them. Each round's new series are the next round's expired ones, three rounds in each of two sets. Then two rounds with the result port held behind a MAC error result, in which a first fragment reserves one way and its series and three others expire. A new first fragment and two new pieces take the three other ways, a fourth series gets ``FRAG_SET_FULL``, and the piece behind the held first fragment must time out, because its series was freed before the write-back. Whether the sweep had already freed the old series cannot be seen, so the test counts the rounds in which every old piece was still parked when the new first fragment was accepted.
      - ``frag_unswept_rounds``, ``frag_old_pieces_open``
    * - ``store_full``
      - Six TCP flows whose keys, under a group mask of both IPv4 addresses and both ports, have equal 32-bit store hashes, so all six rules have the same two candidate rows. The test finds them from the null space of the store hash, which is linear, using the store's fixed key from ``cal_search_pkg``. Four inserts fill the rows and must succeed. The fifth and sixth, at top priority, must be refused with ``pslverr`` and ``RULE_STATUS`` 5, because every resident's other row is the same full row. A delete frees a slot and the fifth is then taken, and the sixth is refused again. Traffic on all six flows after each command shows that a refused rule was not stored (a low-priority rule matches every flow), and counters are exact.
