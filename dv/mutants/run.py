@@ -270,9 +270,11 @@ def main():
         save(table, [row for row in selected if row not in runnable])
 
     # MUTANTS
-    # Rows of the top-level bench start first, so that its long verilations do not trail the
-    # run. Each row is saved as it ends, so a stopped run keeps what it finished.
-    runnable.sort(key=lambda row: tests[row["test"]][1] != "tb_fce")
+    # Rows noted as equivalent start first, because a survivor goes on to an eqy proof of up to
+    # 20 minutes, and the rows of the top-level bench next, so that neither trails the run.
+    # Each row is saved as it ends, so a stopped run keeps what it finished.
+    runnable.sort(key=lambda row: (not row["note"].startswith("equivalent:"),
+                                   tests[row["test"]][1] != "tb_fce"))
     with concurrent.futures.ThreadPoolExecutor(max_workers=options.jobs) as pool:
         futures = {pool.submit(run_row, row, tests, baseline, options): row for row in runnable}
         for future in concurrent.futures.as_completed(futures):
