@@ -63,7 +63,7 @@ The tools are Verilator 5.052, slang, Yosys with its slang frontend, and OpenROA
 make lint test elab
 ```
 
-``.ci/run`` runs the same command and ends with one line ``N passed, N failed``. Other targets:
+``.ci/run`` runs these three, ``make formal`` and ``make mutants-check`` of every unit on a clean clone, prints the wall time of each step on a ``TIME`` line, and ends with one line ``N passed, N failed in N s``. Other targets:
 
 | Target | What it does |
 |---|---|
@@ -77,7 +77,7 @@ make lint test elab
 | ``make mutants`` | the planted-fault runs of ``dv/mutants``, which record their results in the table, outside CI |
 | ``make mutants-check`` | the rows of the units in ``MUTANT_UNITS``, one PASS, FAIL or KNOWN line a row, run by ``.ci/run`` |
 | ``make mutants-prove`` | the eqy proofs of the mutation rows noted as equivalent, outside CI |
-| ``make formal`` | SymbiYosys proofs of the control invariants of the small units in ``dv/formal``, one PASS or FAIL line a proof, outside CI |
+| ``make formal`` | SymbiYosys proofs of the control invariants of the small units in ``dv/formal``, one PASS or FAIL line a proof, with the end of the log of a failing proof, run by ``.ci/run`` |
 | ``make coverage`` | the regression with Verilator line, toggle and functional coverage in its own build folder, reported per unit and per cover bin, outside CI |
 
 Layout
