@@ -99,11 +99,11 @@ def main():
     log_dir.mkdir(parents=True, exist_ok=True)
 
     # Builds share the cores. The top level compiled as one file takes far longer than in
-    # parts, so every build gets at least two jobs.
-    benches = sorted({test[1] for test in tests})
+    # parts, so every build gets at least two jobs. The top-level bench takes longest, so it
+    # is built first, and the tests of every bench start as soon as it is built.
+    benches = sorted({test[1] for test in tests}, key=lambda tb: (tb != "tb_fce", tb))
     build_jobs = max(2, options.jobs // 2)
-    with concurrent.futures.ThreadPoolExecutor(max_workers=options.jobs) as pool:
-        errors = dict(zip(benches, pool.map(lambda tb: build(tb, build_jobs, log_dir), benches)))
+    errors = {}
 
     def execute(test):
         if errors[test[1]]:
@@ -111,7 +111,14 @@ def main():
         return run(test, options.timeout, log_dir)
 
     with concurrent.futures.ThreadPoolExecutor(max_workers=options.jobs) as pool:
-        outcomes = list(pool.map(execute, tests))
+        builds = {pool.submit(build, tb, build_jobs, log_dir): tb for tb in benches}
+        started = {}
+        for future in concurrent.futures.as_completed(builds):
+            errors[builds[future]] = future.result()
+            for index, test in enumerate(tests):
+                if test[1] == builds[future]:
+                    started[index] = pool.submit(execute, test)
+        outcomes = [started[index].result() for index in range(len(tests))]
 
     # VERDICT
     passed = failed = 0
