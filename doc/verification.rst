@@ -154,6 +154,30 @@ Notes on the figures:
 * A mutant copy was made by copying ``rtl/``, ``dv/`` and the Makefile and applying one row of ``dv/mutants/mutants.tsv`` (M05 in ``cal_hash``, M24 in ``cal_frag_table``). It was built with the same two commands and the cache of its unmutated build, as ``make mutants`` does. M05 changes 2 of the 220 generated files of ``tb_fce`` and M24 one of the 30 of ``tb_frag``.
 * We could not time the builds on 8 free cores. The largest file of the new ``tb_fce`` (the model class, 27,000 lines) compiles in 17 s, so 8 jobs should need about 95 s for the 760 s of compile, and the whole build about two and a half minutes. That is an estimate and remains to be measured.
 
+The builds were timed again on the current tree, inside the step runs of CI run below, with the CI flags and an empty compiler cache at the start. The clean builds come from ``make -k test JOBS=2 SIM_BUILD_JOBS=2``, which builds two testbenches at a time with two jobs each, and the mutant copies from ``make -k mutants-check MUTANT_JOBS=2 MUTANT_BUILD_JOBS=2`` after it, with the cache that ``make test`` filled. The split into verilation and compile is the one that Verilator reports at the end of each build log. The load average was 7.5 to 13.6 on 8 cores.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 40 20 40
+
+   * - Build, ``-j 2``
+     - Wall time
+     - Verilation and compile
+   * - ``tb_fce``, clean
+     - 601 s
+     - 33 s (38 s of CPU) and 560 s
+   * - ``tb_frag``, clean
+     - 446 s
+     - 214 s (183 s of CPU) and 228 s
+   * - ``tb_fce`` mutant copies (M05, M06, M28 to M30)
+     - 49 to 59 s
+     - 31 to 35 s and 12 to 18 s
+   * - ``tb_frag`` mutant copies (M24 to M26)
+     - 169 to 187 s
+     - 160 to 175 s (145 to 166 s of CPU) and 7 to 9 s
+
+Both clean builds miss the 5 minutes that the builds should take on 8 cores, and the ``tb_frag`` copies miss the 3 minutes of a mutant copy. Neither was measured on 8 free cores. The verilation of ``tb_frag`` now takes 166 to 183 s of CPU, against the 24 s in the table above, and every mutant copy verilates anew, so a ``tb_frag`` copy cannot build in 3 minutes on any number of cores until that verilation is cut down. The testbench gained its reservation model and several directed tests after the table above was measured, and we have not measured which of them made the verilation grow.
+
 Traffic model
 -------------
 
@@ -1298,6 +1322,65 @@ The two halves of ``make gls`` were run as ``make gls-reset`` and ``make gls-tes
 The earlier netlist comes from ``make synth`` of an older commit, from before the fragment table was connected. On it, ``gls-reset`` ran for 1,217 cycles after reset with every control output known and every register read correct, except ``STATUS.init_done``, which was still 0 because the init sweep needs 4,096 cycles.
 
 Icarus needs about 0.2 s of CPU time per cycle of the netlist during the init sweep, so ``gls-reset`` takes 15 to 30 minutes. Verilator builds of the whole flattened netlist in one run were stopped by the out-of-memory killer at 3.3 to 3.7 GB, also with ``--hierarchical``, whose first pass reads the whole netlist. Verilating the largest unit, the flow cache, on its own took 101 s and 1.1 GB.
+
+CI run
+------
+
+``.ci/run`` runs every CI check on a clean clone with an empty ``HOME``. ``make test`` runs in the foreground, while ``make lint``, ``make elab`` and ``make formal`` run one after the other in a second process beside it. Their lines are printed after those of the tests. ``make mutants-check`` of every unit comes last, because it takes the unmutated testbenches from the build of ``make test``. Each step prints a ``TIME`` line with its wall time, and the last line gives the total. CI aims at 30 minutes on 8 cores.
+
+Inside the steps the work is ordered so that the longest parts start first:
+
+* ``make test`` builds ``tb_fce`` first and starts the tests of every testbench as soon as it is built, so the unit tests run while ``tb_fce`` compiles;
+* ``make formal`` starts the two ``update_ctrl`` proofs and the ``frag_table`` proof first;
+* ``make mutants-check`` starts the rows noted as equivalent first, so the eqy proof of M25 runs beside the other rows and not at the end, and then the rows of ``tb_fce``;
+* ``.ci/run`` runs one mutant row per core (``MUTANT_JOBS`` from ``nproc``, 8 where it used to be 4), because a row verilates, compiles a few changed files and runs one test, mostly on one core. In the step run below two rows at a time used 1.8 cores on average.
+
+No check was dropped or shortened for time.
+
+Step times
+~~~~~~~~~~
+
+We ran each step of ``.ci/run`` on its own, one after the other, on a clean clone with the environment of ``.ci/run`` (empty ``HOME``, one compiler cache in ``build/ccache`` that starts empty). The host was shared with two layouts, a coverage run and synthesis runs, so we used two jobs everywhere instead of the eight cores that CI gets. The load average stayed between 7.5 and 13.6 on 8 cores. The tree already started the equivalent mutant rows first, but had none of the other changes above.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 16 44 16 24
+
+   * - Step
+     - Command
+     - Wall time
+     - CPU time (user and system)
+   * - lint
+     - ``make -k lint``
+     - 33 s
+     - 33 s
+   * - test
+     - ``make -k test JOBS=2 SIM_BUILD_JOBS=2``
+     - 2,052 s
+     - 4,581 s
+   * - elab
+     - ``make -k elab``
+     - 48 s
+     - 51 s
+   * - formal
+     - ``make -k formal FORMAL_JOBS=2``
+     - 526 s
+     - 871 s
+   * - mutants
+     - ``make -k mutants-check MUTANT_UNITS="parser hash rule_search update_ctrl flow_cache miss_tracker frag_table registers" MUTANT_JOBS=2 MUTANT_BUILD_JOBS=2``
+     - 2,300 s
+     - 4,172 s
+
+Every check passed: 112 tests, lint, elab, the 12 proofs and the 30 mutant rows (29 killed, M25 proved equivalent by eqy).
+
+Notes on the figures:
+
+* ``make test`` spent 1,015 s building the 11 testbenches two at a time and 1,037 s running the 112 tests, which add up to 2,068 s of test time, two at a time. ``tb_fce`` took 601 s to build, and its three ``fce_capacity`` tests are the longest (301 to 325 s), followed by ``fce_rule_update_hitless`` (159 s) and ``fce_coh_insert_burst_reown`` (149 s). On 8 cores the step cannot end sooner than the ``tb_fce`` build plus its longest test.
+* ``formal`` is bounded by ``update_ctrl`` task ``cut``, which took 396 s under this load (129 s on the quieter host of Proof results).
+* ``make mutants-check`` took the unmutated testbenches from ``make test`` and ran the baseline tests in 18.5 s at most. M25 started first, and its copy, test and eqy proof were done after six minutes. The copies of ``tb_cache`` (114 to 331 s), ``tb_tracker`` (206 to 284 s) and ``tb_frag`` (169 to 187 s) took longest to build, and the last row, M31 on ``tb_cache``, ran alone for its last minutes.
+* ``tb_cache`` and ``tb_tracker`` join their generated files into as many compile units as there are build jobs, so a mutant copy compiles most of the testbench again (305 s of compile in the M07 copy of ``tb_cache``, 264 s in the M12 copy of ``tb_tracker``). ``tb_frag`` copies spend most of their time in verilation (Build time above).
+
+These step times add up to 4,959 s (83 minutes) at two jobs, and their CPU times to 9,708 s. Spread over 8 cores that CPU time would take 20 minutes, a lower bound that assumes every core busy throughout. They are no measure of ``.ci/run`` on 8 cores, and the whole ``.ci/run`` with the four changes has not been timed. The last full run before them took 42 minutes on a loaded host, against the 30 minutes that CI aims at, so the CI time stays a miss until a run of ``.ci/run`` shows otherwise.
 
 Status
 ------
