@@ -1380,7 +1380,7 @@ Notes on the figures:
 * ``make mutants-check`` took the unmutated testbenches from ``make test`` and ran the baseline tests in 18.5 s at most. M25 started first, and its copy, test and eqy proof were done after six minutes. The copies of ``tb_cache`` (114 to 331 s), ``tb_tracker`` (206 to 284 s) and ``tb_frag`` (169 to 187 s) took longest to build, and the last row, M31 on ``tb_cache``, ran alone for its last minutes.
 * ``tb_cache`` and ``tb_tracker`` join their generated files into as many compile units as there are build jobs, so a mutant copy compiles most of the testbench again (305 s of compile in the M07 copy of ``tb_cache``, 264 s in the M12 copy of ``tb_tracker``). ``tb_frag`` copies spend most of their time in verilation (Build time above).
 
-These step times add up to 4,959 s (83 minutes) at two jobs, and their CPU times to 9,708 s. Spread over 8 cores that CPU time would take 20 minutes, a lower bound that assumes every core busy throughout. They are no measure of ``.ci/run`` on 8 cores, and the whole ``.ci/run`` with the four changes has not been timed. The last full run before them took 42 minutes on a loaded host, against the 30 minutes that CI aims at, so the CI time stays a miss until a run of ``.ci/run`` shows otherwise.
+These step times add up to 4,959 s (83 minutes) at two jobs, and their CPU times to 9,708 s. Spread over 8 cores that CPU time would take 20 minutes, a lower bound that assumes every core busy throughout. They are no measure of ``.ci/run`` on 8 cores, and the whole ``.ci/run`` with the changes above has not been timed. The last full run before them took 42 minutes on a loaded host, against the 30 minutes that CI aims at, so the CI time stays a miss until a run of ``.ci/run`` shows otherwise.
 
 Status
 ------
