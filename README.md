@@ -137,7 +137,7 @@ Every figure below names the target that measured it. The test, formal and mutan
 | Mutation table, all 30 rows, every unit in CI (deliberate test bugs in copies) | every row killed or listed | 29 killed, M25 survives and is proved equivalent by eqy | ``make mutants-check`` |
 | CI time, ``.ci/run`` on a clean clone | 30 minutes or less on 8 cores | not timed with the changes of this release (42 minutes in the release run before them, missed). Step by step at two jobs on a shared host: 33 s, 2,052 s, 48 s, 526 s and 2,300 s, 83 minutes in all | ``.ci/run``, and the steps ``make lint``, ``make test``, ``make elab``, ``make formal`` and ``make mutants-check`` as listed in ``doc/verification.rst`` (CI run) |
 | Clean build of ``tb_fce`` and of ``tb_frag``, CI flags, empty compiler cache | under 5 minutes on 8 cores | 601 s and 446 s at ``-j 2`` beside one other build on a shared host, missed there, not measured on 8 cores | ``make test JOBS=2 SIM_BUILD_JOBS=2`` |
-| Mutant copy build, one-line change | under 3 minutes | ``tb_fce`` 49 to 59 s, ``tb_frag`` 169 to 187 s, ``tb_cache`` 114 to 331 s, ``tb_tracker`` 206 to 284 s, missed for ``tb_cache`` and ``tb_tracker`` | ``make mutants-check MUTANT_JOBS=2 MUTANT_BUILD_JOBS=2`` |
+| Mutant copy build, one-line change | under 3 minutes | ``tb_fce`` 49 to 59 s, ``tb_frag`` 169 to 187 s, ``tb_cache`` 114 to 331 s, ``tb_tracker`` 206 to 284 s at ``-j 2`` on a shared host, missed for ``tb_cache``, ``tb_tracker`` and one ``tb_frag`` copy (187 s) | ``make mutants-check MUTANT_JOBS=2 MUTANT_BUILD_JOBS=2`` |
 | Line and branch coverage per unit, previous release, 36 of 97 tests (cache, fragment table and parser unit tests, six top-level tests) | 90% of each in every unit | update controller 85.6% of lines and 85.1% of branches, missed, every other unit 91.6% or more, not a full run (the previous release's run, with every bench but on older RTL, gave every unit 96.4% or more) | ``make coverage`` |
 | Toggle coverage per unit, previous release, 30 unit tests | none | parser 86.6%, flow cache 92.7%, fragment table 94.7%, result arbiter 84.7%, other units not measured | ``make coverage`` |
 | Functional cover points, previous release | every point hit or listed | 53 of 108 hit, the 55 others belong to tests that did not run, listed in ``doc/verification.rst`` | ``make coverage`` |
