@@ -740,7 +740,7 @@ Build cost
 
 Every copy is verilated on its own, because Verilator has no incremental build. The generated C++ goes through ccache (``OBJCACHE=ccache``), so a file that Verilator writes the same in two copies is compiled once, and only the files that hold the mutated module are compiled again. ``.ci/run`` installs ccache and points ``make test`` and the mutants at one cache in ``build/ccache``. ``run.py --no-cache`` turns it off.
 
-By default Verilator joins its generated files into as many compile units as there are build jobs. A one-line change then recompiles a whole unit, and a copy built with another job count than ``make test`` shares no unit with it. ``dv/tb_fce.f`` and ``dv/tb_frag.f`` therefore pass ``--output-groups 0``, which keeps each generated file its own compile unit. The other unit testbenches still join their files.
+By default Verilator joins its generated files into as many compile units as there are build jobs. A one-line change then recompiles a whole unit, and a copy built with another job count than ``make test`` shares no unit with it. ``dv/tb_fce.f``, ``dv/tb_frag.f``, ``dv/tb_cache.f`` and ``dv/tb_tracker.f`` therefore pass ``--output-groups 0``, which keeps each generated file its own compile unit. The parser and rule search testbenches still join their files.
 
 The unmutated copy is taken from the tree's own build in ``build/sim/`` (``run.py --reuse-tree``, set by both make targets) when that build is newer than the ``Makefile`` and every source under ``rtl/`` and ``dv/``. In CI, ``make test`` has just built ``tb_fce`` that way, so the run verilates it only for the mutants. Any other testbench is built anew in ``build/mutants/base/``.
 
@@ -1333,6 +1333,7 @@ Inside the steps the work is ordered so that the longest parts start first:
 * ``make test`` builds ``tb_fce`` first and starts the tests of every testbench as soon as it is built, so the unit tests run while ``tb_fce`` compiles;
 * ``make formal`` starts the two ``update_ctrl`` proofs and the ``frag_table`` proof first;
 * ``make mutants-check`` starts the rows noted as equivalent first, so the eqy proof of M25 runs beside the other rows and not at the end, and then the rows of ``tb_fce``;
+* ``tb_cache`` and ``tb_tracker`` are built one generated file a compile unit, so a mutant copy compiles only the files that its change reaches;
 * ``.ci/run`` runs one mutant row per core (``MUTANT_JOBS`` from ``nproc``, 8 where it used to be 4), because a row verilates, compiles a few changed files and runs one test, mostly on one core. In the step run below two rows at a time used 1.8 cores on average.
 
 No check was dropped or shortened for time.
@@ -1378,7 +1379,8 @@ Notes on the figures:
 * ``make test`` spent 1,015 s building the 11 testbenches two at a time and 1,037 s running the 112 tests, which add up to 2,068 s of test time, two at a time. ``tb_fce`` took 601 s to build, and its three ``fce_capacity`` tests are the longest (301 to 325 s), followed by ``fce_rule_update_hitless`` (159 s) and ``fce_coh_insert_burst_reown`` (149 s). On 8 cores the step cannot end sooner than the ``tb_fce`` build plus its longest test.
 * ``formal`` is bounded by ``update_ctrl`` task ``cut``, which took 396 s under this load (129 s on the quieter host of Proof results).
 * ``make mutants-check`` took the unmutated testbenches from ``make test`` and ran the baseline tests in 18.5 s at most. M25 started first, and its copy, test and eqy proof were done after six minutes. The copies of ``tb_cache`` (114 to 331 s), ``tb_tracker`` (206 to 284 s) and ``tb_frag`` (169 to 187 s) took longest to build, and the last row, M31 on ``tb_cache``, ran alone for its last minutes.
-* ``tb_cache`` and ``tb_tracker`` join their generated files into as many compile units as there are build jobs, so a mutant copy compiles most of the testbench again (305 s of compile in the M07 copy of ``tb_cache``, 264 s in the M12 copy of ``tb_tracker``). ``tb_frag`` copies spend most of their time in verilation (Build time above).
+* In that run ``tb_cache`` and ``tb_tracker`` still joined their generated files into as many compile units as there are build jobs, so a mutant copy compiled most of the testbench again (305 s of compile in the M07 copy of ``tb_cache``, 264 s in the M12 copy of ``tb_tracker``). Both now keep one compile unit a generated file, with the splits of ``tb_fce``. On a clean clone with an empty compiler cache and a load average of 6 to 7, ``make test JOBS=2 SIM_BUILD_JOBS=2 TESTS='^cache_|^tracker_'`` then built ``tb_cache`` in 69 s and ``tb_tracker`` in 107 s and passed all 23 of their tests, and ``dv/mutants/run.py --check --ids "M07 M12" --jobs 2 --build-jobs 2 --reuse-tree`` built the M07 copy in 16 s and the M12 copy in 109 s, and both were killed. The lower load accounts for part of the gain.
+* ``tb_frag`` copies spend most of their time in verilation (Build time above).
 
 These step times add up to 4,959 s (83 minutes) at two jobs, and their CPU times to 9,708 s. Spread over 8 cores that CPU time would take 20 minutes, a lower bound that assumes every core busy throughout. They are no measure of ``.ci/run`` on 8 cores, and the whole ``.ci/run`` with the changes above has not been timed. The last full run before them took 42 minutes on a loaded host, against the 30 minutes that CI aims at, so the CI time stays a miss until a run of ``.ci/run`` shows otherwise.
 

@@ -137,7 +137,7 @@ Every figure below names the target that measured it. The test, formal and mutan
 | Mutation table, all 30 rows, every unit in CI (deliberate test bugs in copies) | every row killed or listed | 29 killed, M25 survives and is proved equivalent by eqy | ``make mutants-check`` |
 | CI time, ``.ci/run`` on a clean clone | 30 minutes or less on 8 cores | not timed with the changes of this release (42 minutes in the release run before them, missed). Step by step at two jobs on a shared host: 33 s, 2,052 s, 48 s, 526 s and 2,300 s, 83 minutes in all | ``.ci/run``, and the steps ``make lint``, ``make test``, ``make elab``, ``make formal`` and ``make mutants-check`` as listed in ``doc/verification.rst`` (CI run) |
 | Clean build of ``tb_fce`` and of ``tb_frag``, CI flags, empty compiler cache | under 5 minutes on 8 cores | 601 s and 446 s at ``-j 2`` beside one other build on a shared host, missed there, not measured on 8 cores | ``make test JOBS=2 SIM_BUILD_JOBS=2`` |
-| Mutant copy build, one-line change | under 3 minutes | ``tb_fce`` 49 to 59 s, ``tb_frag`` 169 to 187 s, ``tb_cache`` 114 to 331 s, ``tb_tracker`` 206 to 284 s at ``-j 2`` on a shared host, missed for ``tb_cache``, ``tb_tracker`` and one ``tb_frag`` copy (187 s) | ``make mutants-check MUTANT_JOBS=2 MUTANT_BUILD_JOBS=2`` |
+| Mutant copy build, one-line change | under 3 minutes | ``tb_fce`` 49 to 59 s, ``tb_frag`` 169 to 187 s, ``tb_cache`` 114 to 331 s, ``tb_tracker`` 206 to 284 s at ``-j 2`` on a shared host, missed for ``tb_cache``, ``tb_tracker`` and one ``tb_frag`` copy (187 s). With one compile unit a generated file, a ``tb_cache`` copy (M07) then built in 16 s and a ``tb_tracker`` copy (M12) in 109 s | ``make mutants-check MUTANT_JOBS=2 MUTANT_BUILD_JOBS=2`` |
 | Line and branch coverage per unit, previous release, 36 of 97 tests (cache, fragment table and parser unit tests, six top-level tests) | 90% of each in every unit | update controller 85.6% of lines and 85.1% of branches, missed, every other unit 91.6% or more, not a full run (the previous release's run, with every bench but on older RTL, gave every unit 96.4% or more) | ``make coverage`` |
 | Toggle coverage per unit, previous release, 30 unit tests | none | parser 86.6%, flow cache 92.7%, fragment table 94.7%, result arbiter 84.7%, other units not measured | ``make coverage`` |
 | Functional cover points, previous release | every point hit or listed | 53 of 108 hit, the 55 others belong to tests that did not run, listed in ``doc/verification.rst`` | ``make coverage`` |
@@ -262,5 +262,5 @@ Each line is a missed target, a failing test, an unbuilt feature or a known weak
 - Re-own at D is tested only at the top level, because the cache unit testbench's tracker stand-in has no predecessors. Fills ahead of their install (coherence case 5) are checked only through later hits, because the write order is not visible at the ports.
 - In ``cal_regs`` the command valid towards the update controller is not gated by reset. The controller is held in the same reset, so nothing can act on it, but no check covers it.
 - ``syn/synth.py`` run on a unit alone ends with a failure for the missing reset synchronizer flops, which exist only in ``cal_fce``. Its figures are still printed.
-- The aim of building ``tb_fce`` and ``tb_frag`` from a clean tree in under 5 minutes on 8 cores, and a mutant copy in under 3 minutes, has not been checked on 8 free cores. With the CI flags at ``-j 2`` on the shared host, ``tb_fce`` built in 601 s and ``tb_frag`` in 446 s. The verilation of ``tb_frag`` has grown to 166 to 183 s of CPU (24 s when it was last measured), and every mutant copy verilates anew, so no ``tb_frag`` copy can build in 3 minutes until it is cut down. ``tb_cache`` and ``tb_tracker`` join their generated files into a few compile units, so their mutant copies compile most of the testbench again and took up to 331 s and 284 s (``doc/verification.rst``, Build time and CI run).
+- The aim of building ``tb_fce`` and ``tb_frag`` from a clean tree in under 5 minutes on 8 cores, and a mutant copy in under 3 minutes, has not been checked on 8 free cores. With the CI flags at ``-j 2`` on the shared host, ``tb_fce`` built in 601 s and ``tb_frag`` in 446 s. The verilation of ``tb_frag`` has grown to 166 to 183 s of CPU (24 s when it was last measured), and every mutant copy verilates anew, so no ``tb_frag`` copy can build in 3 minutes until it is cut down. ``tb_cache`` and ``tb_tracker`` copies took up to 331 s and 284 s while those testbenches joined their generated files into a few compile units. They now keep one compile unit a file, and single copies built in 16 s (M07) and 109 s (M12), which has not yet been seen in a whole ``make mutants-check`` (``doc/verification.rst``, Build time and CI run).
 - ``.ci/run`` took 42 minutes in the release run, against the half hour that CI aims at, with ``make mutants-check`` the longest share. It now runs lint, elab and formal beside ``make test``, starts the longest builds, proofs and mutant rows first and runs one mutant row per core, but the whole run has not been timed since. Its steps, run one after the other at two jobs on the shared host, took 83 minutes and 9,708 s of CPU, which on 8 busy cores would be 20 minutes at the least. Until a full run on 8 cores shows otherwise, the CI time stays a miss.
