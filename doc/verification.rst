@@ -796,7 +796,7 @@ We measured on the shared host with about twenty other jobs running, so the time
      - 248 to 946 s
      - ``make mutants-prove``, ``make mutants``
 
-A mutant of ``tb_cache`` or ``tb_tracker`` still costs about half of a full build, while a ``tb_frag`` mutant builds in one or two minutes. The cost depends on how many generated files the mutated module reaches.
+A mutant of ``tb_cache`` or ``tb_tracker`` then cost about half of a full build, because those testbenches joined their generated files (see CI run for their builds since), while a ``tb_frag`` mutant built in one or two minutes. The cost depends on how many generated files the mutated module reaches.
 
 These figures were taken before the build changes described under Build time above. A ``tb_fce`` copy then spent 572 s of CPU in verilation, and the file of its combinational evaluation (one function of 18,000 lines) took about 14 minutes at ``-Os``. The times of both testbenches since then, and of one mutant copy of each, are given there.
 
