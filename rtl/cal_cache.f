@@ -1,5 +1,6 @@
 rtl/cal_cache_pkg.sv
 rtl/cal_cache_ways.sv
+rtl/cal_cache_state_bank.sv
 rtl/cal_cache_state.sv
 rtl/cal_cache_maint.sv
 rtl/cal_cache_view.sv

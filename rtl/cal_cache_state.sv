@@ -1,4 +1,4 @@
-// Way state and tree pseudo-LRU flops of every cache set.
+// Way state and pseudo-LRU of every cache set in two banks, and the pending way count.
 module cal_cache_state
   import cal_pkg::*;
   import cal_cache_pkg::*;
@@ -29,75 +29,55 @@ module cal_cache_state
     output logic state_no_pending
 );
 
+  localparam int unsigned Banks = 2;
   localparam int unsigned PendingWidth = $clog2(CACHE_SETS * CACHE_WAYS + 1);
 
-  cal_way_state_e [  CACHE_SETS-1:0][CACHE_WAYS-1:0] way_state_q;
-  logic           [  CACHE_SETS-1:0][PLRU_WIDTH-1:0] plru_q;
+  cal_way_state_e [       Banks-1:0][CACHE_WAYS-1:0] bank_ways_next;
+  logic           [       Banks-1:0][PLRU_WIDTH-1:0] bank_plru_next;
   logic           [PendingWidth-1:0]                 pending_count_q;
   logic                                              count_install_q;
   logic                                              count_land_q;
 
   // The read serves the header entering D, so the wide mux stays off the decision path.
-  assign state_ways_next = way_state_q[next_head_set];
-  assign state_plru_next = plru_q[next_head_set];
+  assign state_ways_next = bank_ways_next[next_head_set[0]];
+  assign state_plru_next = bank_plru_next[next_head_set[0]];
 
-  // PER SET STATE
-  for (genvar set = 0; set < CACHE_SETS; set++) begin : g_set
-    logic                            decide_here;
-    logic                            fill_here;
-    logic                            drop_here;
-    logic                            scrub_here;
-    logic                            state_enable;
-    cal_way_state_e [CACHE_WAYS-1:0] state_next;
+  // SET BANKS
+  // The low set bit picks the bank, as in the way RAMs. The banks are modules of their own so
+  // that each can be laid out as a block.
+  for (genvar bank = 0; bank < Banks; bank++) begin : g_bank
+    logic decide_install_here;
+    logic decide_touch_here;
+    logic fill_land_here;
+    logic fill_drop_here;
+    logic scrub_invalidate_here;
 
-    assign decide_here = decide_set_d == CACHE_SET_WIDTH'(set);
-    assign fill_here = fill_land && (fill_set == CACHE_SET_WIDTH'(set));
-    assign drop_here = fill_drop && (fill_set == CACHE_SET_WIDTH'(set));
-    assign scrub_here = scrub_invalidate && (scrub_set == CACHE_SET_WIDTH'(set));
-    assign state_enable = hash_cache_flush || fill_here || drop_here || scrub_here
-        || (decide_install_d && decide_here);
+    assign decide_install_here = decide_install_d && (decide_set_d[0] == 1'(bank));
+    assign decide_touch_here = decide_touch_d && (decide_set_d[0] == 1'(bank));
+    assign fill_land_here = fill_land && (fill_set[0] == 1'(bank));
+    assign fill_drop_here = fill_drop && (fill_set[0] == 1'(bank));
+    assign scrub_invalidate_here = scrub_invalidate && (scrub_set[0] == 1'(bank));
 
-    // An install decided in the same cycle wins over a fill or an invalidation of its way.
-    always_comb begin
-      state_next = way_state_q[set];
-      if (fill_here) begin
-        state_next[fill_way] = WAY_VALID;
-      end
-      if (drop_here) begin
-        state_next[fill_way] = WAY_INVALID;
-      end
-      if (scrub_here) begin
-        for (int unsigned way = 0; way < CACHE_WAYS; way++) begin
-          if (scrub_ways[way] && (way_state_q[set][way] == WAY_VALID)) begin
-            state_next[way] = WAY_INVALID;
-          end
-        end
-      end
-      if (decide_install_d && decide_here) begin
-        state_next[decide_way_d] = WAY_PENDING;
-      end
-      if (hash_cache_flush) begin
-        state_next = {CACHE_WAYS{WAY_INVALID}};
-      end
-    end
-
-    always_ff @(posedge clk or negedge rst_n) begin
-      if (!rst_n) begin
-        way_state_q[set] <= {CACHE_WAYS{WAY_INVALID}};
-      end else if (state_enable) begin
-        way_state_q[set] <= state_next;
-      end
-    end
-
-    always_ff @(posedge clk or negedge rst_n) begin
-      if (!rst_n) begin
-        plru_q[set] <= '0;
-      end else if (hash_cache_flush) begin
-        plru_q[set] <= '0;
-      end else if (decide_touch_d && decide_here) begin
-        plru_q[set] <= decide_plru_d;
-      end
-    end
+    cal_cache_state_bank u_bank (
+        .clk             (clk),
+        .rst_n           (rst_n),
+        .hash_cache_flush(hash_cache_flush),
+        .next_head_row   (next_head_set[CACHE_SET_WIDTH-1:1]),
+        .state_ways_next (bank_ways_next[bank]),
+        .state_plru_next (bank_plru_next[bank]),
+        .decide_row_d    (decide_set_d[CACHE_SET_WIDTH-1:1]),
+        .decide_install_d(decide_install_here),
+        .decide_touch_d  (decide_touch_here),
+        .decide_way_d    (decide_way_d),
+        .decide_plru_d   (decide_plru_d),
+        .fill_land       (fill_land_here),
+        .fill_drop       (fill_drop_here),
+        .fill_row        (fill_set[CACHE_SET_WIDTH-1:1]),
+        .fill_way        (fill_way),
+        .scrub_invalidate(scrub_invalidate_here),
+        .scrub_row       (scrub_set[CACHE_SET_WIDTH-1:1]),
+        .scrub_ways      (scrub_ways)
+    );
   end
 
   // Pending way count

@@ -18,6 +18,7 @@ rtl/cal_hash_toeplitz.sv
 rtl/cal_hash.sv
 rtl/cal_regs.sv
 rtl/cal_cache_ways.sv
+rtl/cal_cache_state_bank.sv
 rtl/cal_cache_state.sv
 rtl/cal_cache_maint.sv
 rtl/cal_cache_view.sv

@@ -20,7 +20,7 @@ TOP = "cal_fce"
 # a run of its own, and the unit's run places their abstracts. The list gives the blocks of
 # every such unit. Every instance of a block module uses the same layout.
 SUB_UNITS = {
-    "cal_flow_cache": ("cal_cache_state",),
+    "cal_flow_cache": ("cal_cache_state_bank",),
     "cal_frag_table": ("cal_frag_park",),
     "cal_parser": ("cal_parser_build",),
 }

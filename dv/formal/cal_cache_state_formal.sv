@@ -21,12 +21,14 @@ module cal_cache_state_formal
     input logic           [ CACHE_SET_WIDTH-1:0]                  scrub_set,
     input logic           [      CACHE_WAYS-1:0]                  scrub_ways,
     // internal state
-    input cal_way_state_e [      CACHE_SETS-1:0][CACHE_WAYS-1:0]  way_state,
-    input logic           [      CACHE_SETS-1:0][PLRU_WIDTH-1:0]  plru
+    input cal_way_state_e [1:0][CACHE_BANK_SETS-1:0][CACHE_WAYS-1:0] bank_way_state,  // odd, even
+    input logic [1:0][CACHE_BANK_SETS-1:0][PLRU_WIDTH-1:0] bank_plru
 );
 
   // The watched set is a parameter because a symbolic index keeps all 512 sets in the cone.
   localparam logic [CACHE_SET_WIDTH-1:0] Watch = CACHE_SET_WIDTH'(WATCH_SET);
+  localparam logic WatchBank = Watch[0];
+  localparam logic [CACHE_BANK_SET_WIDTH-1:0] WatchRow = Watch[CACHE_SET_WIDTH-1:1];
   logic started_q = 1'b0;
   cal_way_state_e [CACHE_WAYS-1:0] ways_q;  // reference state of the watched set
   cal_way_state_e [CACHE_WAYS-1:0] ways_next;
@@ -93,10 +95,10 @@ module cal_cache_state_formal
   // PROPERTIES
   always_comb begin
     if (rst_n) begin
-      assert (way_state[Watch] == ways_q);
-      assert (plru[Watch] == plru_q);
+      assert (bank_way_state[WatchBank][WatchRow] == ways_q);
+      assert (bank_plru[WatchBank][WatchRow] == plru_q);
       for (int unsigned way = 0; way < CACHE_WAYS; way++) begin
-        assert (way_state[Watch][way] != cal_way_state_e'(2'd3));
+        assert (bank_way_state[WatchBank][WatchRow][way] != cal_way_state_e'(2'd3));
       end
     end
   end
@@ -121,6 +123,6 @@ bind cal_cache_state cal_cache_state_formal #(
     .scrub_invalidate    (scrub_invalidate),
     .scrub_set           (scrub_set),
     .scrub_ways          (scrub_ways),
-    .way_state           (way_state_q),
-    .plru                (plru_q)
+    .bank_way_state      ({g_bank[1].u_bank.way_state_q, g_bank[0].u_bank.way_state_q}),
+    .bank_plru           ({g_bank[1].u_bank.plru_q, g_bank[0].u_bank.plru_q})
 );

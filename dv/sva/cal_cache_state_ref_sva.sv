@@ -18,12 +18,24 @@ module cal_cache_state_ref_sva
     input logic                                                  scrub_invalidate,
     input logic           [CACHE_SET_WIDTH-1:0]                  scrub_set,
     input logic           [     CACHE_WAYS-1:0]                  scrub_ways,
-    input cal_way_state_e [     CACHE_SETS-1:0][CACHE_WAYS-1:0]  way_state,
-    input logic           [     CACHE_SETS-1:0][PLRU_WIDTH-1:0]  plru
+    input cal_way_state_e [1:0][CACHE_BANK_SETS-1:0][CACHE_WAYS-1:0] bank_way_state,  // odd, even
+    input logic [1:0][CACHE_BANK_SETS-1:0][PLRU_WIDTH-1:0] bank_plru
 );
+
+  cal_way_state_e [CACHE_SETS-1:0][CACHE_WAYS-1:0] way_state;
+  logic [CACHE_SETS-1:0][PLRU_WIDTH-1:0] plru;
 
   cal_way_state_e [CACHE_SETS-1:0][CACHE_WAYS-1:0] ways_q;
   logic [CACHE_SETS-1:0][PLRU_WIDTH-1:0] plru_q;
+
+  // SET VIEW
+  // The low set bit picks the bank and the others the row
+  always_comb begin
+    for (int unsigned set = 0; set < CACHE_SETS; set++) begin
+      way_state[set] = bank_way_state[set%2][set/2];
+      plru[set] = bank_plru[set%2][set/2];
+    end
+  end
 
   // REFERENCE
   always_ff @(posedge clk or negedge rst_n) begin
@@ -87,6 +99,6 @@ bind cal_cache_state cal_cache_state_ref_sva u_cal_cache_state_ref_sva (
     .scrub_invalidate(scrub_invalidate),
     .scrub_set       (scrub_set),
     .scrub_ways      (scrub_ways),
-    .way_state       (way_state_q),
-    .plru            (plru_q)
+    .bank_way_state  ({g_bank[1].u_bank.way_state_q, g_bank[0].u_bank.way_state_q}),
+    .bank_plru       ({g_bank[1].u_bank.plru_q, g_bank[0].u_bank.plru_q})
 );

@@ -10,13 +10,21 @@ module cal_cache_state_sva
     input logic                                 decide_new_pending_d,
     input logic                                 fill_drop,
     input logic           [CACHE_WAY_WIDTH-1:0] decide_way_d,
-    input cal_way_state_e                       decide_way_state,
+    input cal_way_state_e                       decide_even_state,
+    input cal_way_state_e                       decide_odd_state,
     input logic                                 fill_land,
     input logic           [CACHE_SET_WIDTH-1:0] fill_set,
     input logic           [CACHE_WAY_WIDTH-1:0] fill_way,
     input logic           [CACHE_SET_WIDTH-1:0] decide_set_d,
-    input cal_way_state_e                       fill_way_state
+    input cal_way_state_e                       fill_even_state,
+    input cal_way_state_e                       fill_odd_state
 );
+
+  cal_way_state_e decide_way_state;
+  cal_way_state_e fill_way_state;
+
+  assign decide_way_state = decide_set_d[0] ? decide_odd_state : decide_even_state;
+  assign fill_way_state   = fill_set[0] ? fill_odd_state : fill_even_state;
 
   default clocking @(posedge clk);
   endclocking
@@ -52,10 +60,12 @@ bind cal_cache_state cal_cache_state_sva u_cal_cache_state_sva (
     .decide_new_pending_d(decide_new_pending_d),
     .fill_drop           (fill_drop),
     .decide_way_d        (decide_way_d),
-    .decide_way_state    (way_state_q[decide_set_d][decide_way_d]),
+    .decide_even_state   (g_bank[0].u_bank.way_state_q[decide_set_d>>1][decide_way_d]),
+    .decide_odd_state    (g_bank[1].u_bank.way_state_q[decide_set_d>>1][decide_way_d]),
     .fill_land           (fill_land),
     .fill_set            (fill_set),
     .fill_way            (fill_way),
     .decide_set_d        (decide_set_d),
-    .fill_way_state      (way_state_q[fill_set][fill_way])
+    .fill_even_state     (g_bank[0].u_bank.way_state_q[fill_set>>1][fill_way]),
+    .fill_odd_state      (g_bank[1].u_bank.way_state_q[fill_set>>1][fill_way])
 );

@@ -43,9 +43,18 @@ module cal_flow_cache_sva
     input logic           [ INSTALL_AGE_WIDTH-1:0] head_age,
     input logic                                    view_lookup_read,
     input logic           [        PLRU_WIDTH-1:0] head_plru,
-    input cal_way_state_e [        CACHE_WAYS-1:0] head_set_state,
-    input logic           [        PLRU_WIDTH-1:0] head_set_plru
+    input logic                                    head_set_odd,
+    input cal_way_state_e [        CACHE_WAYS-1:0] head_even_state,
+    input cal_way_state_e [        CACHE_WAYS-1:0] head_odd_state,
+    input logic           [        PLRU_WIDTH-1:0] head_even_plru,
+    input logic           [        PLRU_WIDTH-1:0] head_odd_plru
 );
+
+  cal_way_state_e [CACHE_WAYS-1:0] head_set_state;
+  logic           [PLRU_WIDTH-1:0] head_set_plru;
+
+  assign head_set_state = head_set_odd ? head_odd_state : head_even_state;
+  assign head_set_plru  = head_set_odd ? head_odd_plru : head_even_plru;
 
   default clocking @(posedge clk);
   endclocking
@@ -195,6 +204,9 @@ bind cal_flow_cache cal_flow_cache_sva u_cal_flow_cache_sva (
     .head_age                        (u_maint.age_q[0]),
     .view_lookup_read                (view_lookup_read),
     .head_plru                       (head_plru_q),
-    .head_set_state                  (u_state.way_state_q[head_q.set]),
-    .head_set_plru                   (u_state.plru_q[head_q.set])
+    .head_set_odd                    (head_q.set[0]),
+    .head_even_state                 (u_state.g_bank[0].u_bank.way_state_q[head_q.set>>1]),
+    .head_odd_state                  (u_state.g_bank[1].u_bank.way_state_q[head_q.set>>1]),
+    .head_even_plru                  (u_state.g_bank[0].u_bank.plru_q[head_q.set>>1]),
+    .head_odd_plru                   (u_state.g_bank[1].u_bank.plru_q[head_q.set>>1])
 );
