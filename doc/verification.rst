@@ -582,7 +582,7 @@ The same properties are written as concurrent assertions in bound checkers, so e
 Notes on the proofs:
 
 * The tracker sizes are package constants, so the miss tracker and pool proofs keep the full RTL and limit the environment instead. Entries and slots are offered lowest first, so allocating only while entry 3 or lower is offered and appending only while slot 7 or lower is offered keeps the proof to those entries and slots. The pool harness takes the slot limit from ``CAL_FORMAL_POOL_SLOTS`` and uses all 64 slots without it (task ``full``).
-* The watched set of ``cache_state`` is a parameter, because a symbolic set index keeps all 512 sets in the cone and the induction did not finish. The pending way count is global and has no proof.
+* The watched set of ``cache_state`` is a parameter, because a symbolic set index keeps all 512 sets in the cone and the induction did not finish. Set 0 is in the even bank and sets 257 and 511 are in the odd bank. The pending way count is global and has no proof.
 * The ``update_ctrl`` proof runs twice. In task ``cut`` the relocation search (``cal_update_reloc``) is cut and its outputs are free, except that it is assumed to finish its reads within eight cycles and to plan at most two moves. Task ``full`` keeps the relocation search.
 * The ``result_arb`` harness models the pipeline entry from the ports, with the action RAM word in place of the action when ``cache_arb_use_act_ram_s10`` is set and the fragment table result in place of the cache result. It assumes that the flow cache and the fragment table never both have an S10 result, that both stop in the cycle after ``arb_cache_full``, that a released miss or parked fragment holds until taken, and that two sources never offer the same handle in one cycle.
 * The bound checker ``cal_result_arb_count_sva`` counts all four sources: the flow cache and fragment table results in the S10 slot, released misses and released parked fragments. What the harness assumes of its neighbours is asserted by the checker (one S10 source, nothing in the cycle after ``arb_cache_full``, never a released miss and a parked fragment taken together). It has no write-back check, which the proof alone covers.
