@@ -68,6 +68,28 @@ The state of every way (invalid, pending, valid) and the 3-bit tree pseudo-LRU o
 
 These flops sit in two instances of ``cal_cache_state_bank``, one for the even and one for the odd sets, so that each bank can be laid out as a block. ``cal_cache_state`` sends every update to the bank of its set, picks the next head's state from the two bank reads, and keeps the count of pending ways. The split adds no stage.
 
+We synthesized the unit alone with ``python3 syn/synth.py --top cal_flow_cache --list rtl/cal_fce.f`` before and after the split. Slack is at the slow corner before placement. The worst path runs from the pending rule index input to ``cache_tracker_alloc_valid_d`` in both runs and does not pass through the state banks. Both runs end with the missing reset synchronizer line explained below for the install buffer runs.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 40 20 20 20 20
+
+   * - Way state
+     - Cells
+     - Flops
+     - Worst slack
+     - Flop to flop slack
+   * - one module
+     - 76,150
+     - 8,505
+     - +401.9 ps
+     - +1,610.0 ps
+   * - two bank modules
+     - 77,371
+     - 8,505
+     - +287.3 ps
+     - +1,550.5 ps
+
 An install waits in a four-slot buffer until its bank is free. It stays in the slot it was written to, and a head pointer names the oldest one, which is the only slot read for the RAM write. No key moves between slots. The 3-bit ages still shift with the head, because the forced slot depends on the oldest age alone.
 
 The keys compared at S8 are the four way keys from the RAM, the key of every buffered install and the key of the install decided at D in that cycle. Buffered installs are applied oldest first, so the latest install of a way wins. The skid needs no compare of its own. It is loaded only behind a head that stays, and S8 holds while the skid is full, so the head cannot change while the skid waits. The S8 compare against the head key is stored with the skid entry and used when the head installs.
