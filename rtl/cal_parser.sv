@@ -139,7 +139,6 @@ module cal_parser
   cal_parser_outer_l2_t outer_l2_q[1:6];
   cal_parser_ip_t [OUTER_L3_STARTS-1:0] outer_ip_s1;
   cal_parser_hop_t [POSITIONS-1:0] outer_hop_s1;
-  cal_parser_hop_t [POSITIONS-1:0] outer_hop_s2;
 
   always_ff @(posedge clk) begin
     if (advance && valid_q[0]) begin
@@ -159,7 +158,7 @@ module cal_parser
 
   // CYCLE 2: OUTER IP HEADER AND FIRST WALK STEPS
   cal_parser_walk_t outer_walk_fixed_c2;
-  cal_parser_walk_t outer_walk_c2;
+  cal_parser_walk_t outer_walk_c3;
 
   cal_parser_l3 #(
       .STARTS(OUTER_L3_STARTS),
@@ -171,35 +170,19 @@ module cal_parser
       .walk   (outer_walk_fixed_c2)
   );
 
-  cal_parser_chain #(
-      .STEPS(STEPS_FIRST)
-  ) u_outer_chain_first (
-      .walk_in (outer_walk_fixed_c2),
-      .hop     (outer_hop_s1),
-      .walk_out(outer_walk_c2)
+  // The walk block holds the S2 walk and hop registers and ends the walk in cycle 3.
+  cal_parser_walk u_outer_walk (
+      .clk       (clk),
+      .advance   (advance),
+      .valid     (valid_q[1]),
+      .walk_fixed(outer_walk_fixed_c2),
+      .hop       (outer_hop_s1),
+      .walk_out  (outer_walk_c3)
   );
-
-  cal_parser_walk_t outer_walk_q[2:6];
-
-  always_ff @(posedge clk) begin
-    if (advance && valid_q[1]) begin
-      outer_walk_q[2] <= outer_walk_c2;
-      outer_hop_s2    <= outer_hop_s1;
-    end
-  end
 
   // CYCLE 3: OUTER WALK END AND L4 CANDIDATE DECODE
-  cal_parser_walk_t outer_walk_c3;
   cal_parser_transport_t [POSITIONS-1:0] outer_transport_c3;
   cal_ethertype_t [ETHERTYPE_POSITIONS-1:0] inner_ethertype_c3;
-
-  cal_parser_chain #(
-      .STEPS(STEPS_SECOND)
-  ) u_outer_chain_second (
-      .walk_in (outer_walk_q[2]),
-      .hop     (outer_hop_s2),
-      .walk_out(outer_walk_c3)
-  );
 
   for (genvar position = 0; position < POSITIONS; position++) begin : g_outer_transport
     cal_parser_transport #(
@@ -219,6 +202,7 @@ module cal_parser
     );
   end
 
+  cal_parser_walk_t outer_walk_q[3:6];
   cal_parser_transport_t [POSITIONS-1:0] outer_transport_s3;
   cal_ethertype_t [ETHERTYPE_POSITIONS-1:0] inner_ethertype_s3;
 
@@ -353,7 +337,6 @@ module cal_parser
   cal_parser_tunnel_t tunnel_q[4:6];
   cal_parser_ip_t [INNER_L3_STARTS-1:0] inner_ip_s4;
   cal_parser_hop_t [POSITIONS-1:0] inner_hop_s4;
-  cal_parser_hop_t [POSITIONS-1:0] inner_hop_s5;
 
   always_ff @(posedge clk) begin
     if (advance && valid_q[3]) begin
@@ -373,7 +356,7 @@ module cal_parser
 
   // CYCLE 5: INNER IP HEADER AND FIRST WALK STEPS
   cal_parser_walk_t inner_walk_fixed_c5;
-  cal_parser_walk_t inner_walk_c5;
+  cal_parser_walk_t inner_walk_c6;
 
   cal_parser_l3 #(
       .STARTS(INNER_L3_STARTS),
@@ -385,37 +368,22 @@ module cal_parser
       .walk   (inner_walk_fixed_c5)
   );
 
-  cal_parser_chain #(
-      .STEPS(STEPS_FIRST)
-  ) u_inner_chain_first (
-      .walk_in (inner_walk_fixed_c5),
-      .hop     (inner_hop_s4),
-      .walk_out(inner_walk_c5)
+  // The walk block holds the S5 walk and hop registers and ends the walk in cycle 6.
+  cal_parser_walk u_inner_walk (
+      .clk       (clk),
+      .advance   (advance),
+      .valid     (valid_q[4]),
+      .walk_fixed(inner_walk_fixed_c5),
+      .hop       (inner_hop_s4),
+      .walk_out  (inner_walk_c6)
   );
-
-  cal_parser_walk_t inner_walk_q[5:6];
-
-  always_ff @(posedge clk) begin
-    if (advance && valid_q[4]) begin
-      inner_walk_q[5] <= inner_walk_c5;
-      inner_hop_s5    <= inner_hop_s4;
-    end
-  end
 
   // CYCLE 6: INNER WALK END
-  cal_parser_walk_t inner_walk_c6;
-
-  cal_parser_chain #(
-      .STEPS(STEPS_SECOND)
-  ) u_inner_chain_second (
-      .walk_in (inner_walk_q[5]),
-      .hop     (inner_hop_s5),
-      .walk_out(inner_walk_c6)
-  );
+  cal_parser_walk_t inner_walk_s6;
 
   always_ff @(posedge clk) begin
     if (advance && valid_q[5]) begin
-      inner_walk_q[6] <= inner_walk_c6;
+      inner_walk_s6 <= inner_walk_c6;
     end
   end
 
@@ -442,9 +410,9 @@ module cal_parser
   cal_parser_l4 #(
       .TUNNELS(1'b0)
   ) u_inner_l4 (
-      .upper      (inner_walk_q[6].upper),
-      .upper_at   (inner_walk_q[6].upper_at),
-      .upper_next (inner_walk_q[6].upper_next),
+      .upper      (inner_walk_s6.upper),
+      .upper_at   (inner_walk_s6.upper_at),
+      .upper_next (inner_walk_s6.upper_next),
       .transport  (inner_transport_c7),
       .inner_used (1'b0),
       .cut_frame  (inner_l4_cut_frame_c7),
@@ -462,7 +430,7 @@ module cal_parser
       .outer_l2           (outer_l2_q[6]),
       .outer_walk         (outer_walk_q[6]),
       .tunnel             (tunnel_q[6]),
-      .inner_walk         (inner_walk_q[6]),
+      .inner_walk         (inner_walk_s6),
       .inner_l4_cut_frame (inner_l4_cut_frame_c7),
       .inner_l4_cut_window(inner_l4_cut_window_c7),
       .result             (result_c7)
