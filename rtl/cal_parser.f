@@ -9,4 +9,5 @@ rtl/cal_parser_walk.sv
 rtl/cal_parser_l4.sv
 rtl/cal_parser_fields.sv
 rtl/cal_parser_build.sv
+rtl/cal_parser_tail.sv
 rtl/cal_parser.sv

@@ -23,6 +23,7 @@ module cal_parser
 );
 
   localparam int unsigned Stages = 8;
+  localparam int unsigned WindowStages = 4;  // S0 to S3, the tail holds the rest
 
   logic advance;
   logic unused_cfg;
@@ -37,7 +38,7 @@ module cal_parser
   logic [Stages-1:0] valid_q;
   cal_sideband_t sideband_q[Stages];
   cal_parser_context_t context_q[Stages-1];
-  logic [HDR_WIDTH-1:0] window_q[Stages-1];
+  logic [HDR_WIDTH-1:0] window_q[WindowStages];
   cal_sideband_t sideband_in;
   cal_parser_context_t context_in;
 
@@ -74,12 +75,19 @@ module cal_parser
       end
     end
 
-    // The window and context are not needed in the result register.
-    if (stage < Stages - 1) begin : g_window
+    // The context is not needed in the result register.
+    if (stage < Stages - 1) begin : g_context
       always_ff @(posedge clk) begin
         if (advance && valid_q[stage-1]) begin
           context_q[stage] <= context_q[stage-1];
-          window_q[stage]  <= window_q[stage-1];
+        end
+      end
+    end
+
+    if (stage < WindowStages) begin : g_window
+      always_ff @(posedge clk) begin
+        if (advance && valid_q[stage-1]) begin
+          window_q[stage] <= window_q[stage-1];
         end
       end
     end
@@ -388,52 +396,20 @@ module cal_parser
   end
 
   // CYCLE 7: INNER L4 AND RESULT
-  cal_parser_transport_t [POSITIONS-1:0] inner_transport_c7;
-  logic inner_l4_cut_frame_c7;
-  logic inner_l4_cut_window_c7;
-  cal_tunnel_e inner_tunnel_unused;
-  logic inner_inner_unused;
-  logic [POSITIONS-1:0] inner_base_unused;
   cal_parse_t result_c7;
 
-  for (genvar position = 0; position < POSITIONS; position++) begin : g_inner_transport
-    cal_parser_transport #(
-        .START(4 * position + INNER_ALIGN)
-    ) u_transport (
-        .window    (window_q[6]),
-        .frame_len (context_q[6].frame_len),
-        .vxlan_port(context_q[6].vxlan_port),
-        .transport (inner_transport_c7[position])
-    );
-  end
-
-  cal_parser_l4 #(
-      .TUNNELS(1'b0)
-  ) u_inner_l4 (
-      .upper      (inner_walk_s6.upper),
-      .upper_at   (inner_walk_s6.upper_at),
-      .upper_next (inner_walk_s6.upper_next),
-      .transport  (inner_transport_c7),
-      .inner_used (1'b0),
-      .cut_frame  (inner_l4_cut_frame_c7),
-      .cut_window (inner_l4_cut_window_c7),
-      .tunnel_type(inner_tunnel_unused),
-      .inner      (inner_inner_unused),
-      .inner_base (inner_base_unused)
-  );
-
-  cal_parser_build u_build (
-      .window             (window_q[6]),
-      .mac_error          (context_q[6].mac_error),
-      .port_cfg           (context_q[6].port_cfg),
-      .port               (sideband_q[6].port),
-      .outer_l2           (outer_l2_q[6]),
-      .outer_walk         (outer_walk_q[6]),
-      .tunnel             (tunnel_q[6]),
-      .inner_walk         (inner_walk_s6),
-      .inner_l4_cut_frame (inner_l4_cut_frame_c7),
-      .inner_l4_cut_window(inner_l4_cut_window_c7),
-      .result             (result_c7)
+  cal_parser_tail u_tail (
+      .clk          (clk),
+      .advance      (advance),
+      .window_valid (valid_q[5:3]),
+      .window_s3    (window_q[3]),
+      .context_s6   (context_q[6]),
+      .port_s6      (sideband_q[6].port),
+      .outer_l2_s6  (outer_l2_q[6]),
+      .outer_walk_s6(outer_walk_q[6]),
+      .tunnel_s6    (tunnel_q[6]),
+      .inner_walk_s6(inner_walk_s6),
+      .result_c7    (result_c7)
   );
 
   // S7 RESULT

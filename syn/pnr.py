@@ -22,7 +22,7 @@ TOP = "cal_fce"
 SUB_UNITS = {
     "cal_flow_cache": ("cal_cache_state",),
     "cal_frag_table": ("cal_frag_park",),
-    "cal_parser": ("cal_parser_build", "cal_parser_walk"),
+    "cal_parser": ("cal_parser_tail", "cal_parser_walk"),
 }
 
 
