@@ -219,13 +219,15 @@ Clock latency at the flops of each unit tree, from ``syn/clock_latency.tcl`` (co
 
 The 180 ps used for these layouts matches the smallest latency at the slow corner after clock tree synthesis, where it was taken. The routed trees are shorter, and at the fast corner the smallest latency is 88.2 ps in the finished ``cal_regs``, 92 ps less than those runs assumed there. Hold still meets in every layout above when each corner's own smallest latency replaces the 180 ps, so the sign-off of ``cal_regs`` and ``cal_miss_tracker`` stands. ``syn/constraint.sdc`` now takes 88 ps for later runs.
 
-The three units past 40,000 cells do not yet split into blocks of the right size along their module boundaries. One module of each is too large by itself. The cell counts come from ``python3 syn/pnr.py --target synth --work build/pnr_sizes cal_flow_cache cal_frag_table cal_parser``, the block alone and the rest of the unit with the block as a black box:
+The three units past 40,000 cells did not split into blocks of the right size along their module boundaries, because one module of each was too large by itself. The parser has since been split (below), the other two have not. The cell counts come from ``python3 syn/pnr.py --target synth --work build/pnr_sizes cal_flow_cache cal_frag_table cal_parser``, the block alone and the rest of the unit with the block as a black box:
 
 | Unit | Block | Block cells | Rest of the unit | RTL split that the layout needs |
 |---|---|---|---|---|
 | ``cal_flow_cache`` | ``cal_cache_state``, way state and pseudo-LRU flops of all 512 sets | 46,610 | 34,706 cells, the 32 RAM macros and the block included | the set state in two banks by set parity, two instances of one bank module, the pending count outside them |
 | ``cal_frag_table`` | ``cal_frag_park``, the park pool | 49,091 | 30,901 cells, the 36 register file macros and the block included | the park pool in two halves |
-| ``cal_parser`` | ``cal_parser_build``, the key builder | 12,338 | 45,367 cells, the block included, also past the limit | the parser in two pipeline halves, the outer headers to the S4 register and the inner headers and key build after it |
+| ``cal_parser`` | ``cal_parser_tail`` and ``cal_parser_walk`` (placed twice), see below | 22,751 and 7,270 | 37,636 cells, the three block instances included | made, see below |
+
+The parser is split along its pipeline, with the same stages and ports. ``cal_parser_walk`` holds the IPv6 extension header walk of one level, its two chain stages and the walk and hop registers between them (S2 for the outer headers, S5 for the inner ones), and the unit places it twice. ``cal_parser_tail`` holds the window registers S4 to S6, the inner L4 decode and the key builder ``cal_parser_build`` of cycle 7. The unit's own run keeps the input register, the window registers S0 to S3, the candidate decoders and the other stage registers. The window registers are most of the unit, because each of the 1,024 bits of a stage is a flop with its enable mux. With ``cal_parser_build`` and the two walk instances as black boxes the rest still came to 46,478 cells, more than with ``cal_parser_build`` alone, since the walk logic had been small once flattened with the constant fields of the hop decoders. The parser figures in the table are from ``python3 syn/pnr.py --target synth --work build/pnr_sizes cal_parser``. The rest leaves 2,364 cells of margin below 40,000, which is thin. Moving the inner candidate decode of cycle 4 and the S3 window register into ``cal_parser_tail``, or the outer hop decode and its S1 register into ``cal_parser_walk``, would give more, at the cost of more block ports. The black-box instance of ``cal_parser_tail`` carries the loop variable of its inner transport decoders as a parameter and meets the ``STA-0171`` refusal described next, while the two ``cal_parser_walk`` instances carry no parameter list.
 
 The black-box synthesis stops before the flow reads the netlist. slang writes the localparams of a black-box module, and one of its loop variables, as parameters of the instance, and the netlist reader of OpenROAD refuses the parameter list (``STA-0171``). We expect a unit run with ``BLOCKS`` to meet the same refusal, because the flow takes its blocks as black boxes in the same way, until these parameters are removed, which we have not done. The sub-unit runs themselves (``PNR_BLOCK=1``) and ``syn/pdn_blocks.tcl`` have not been through a finished layout either.
 
@@ -237,7 +239,7 @@ Known issues
 Each line is a missed target, a failing test, an unbuilt feature or a known weakness, with its reason.
 
 - The capacity trace meets the hit ratio target by 0.02% (``fce_zipf_capacity``, 90.02%). At seed 32 its 200,000 headers touch 19,953 flows and the rule search ran 19,956 times, so nearly every miss is the first header of a new flow and no cache could do better on this trace. The trace follows the flow statistics of the reference document "Hardware acceleration of traffic classifiers" (chapter on flow caching), where most flows are short. Earlier draws of the same trace definition, from the shared random stream, touched between about 19,500 and 24,000 flows, so the figure passes or misses with the draw, not with the design. The seed is the one the test has always used.
-- Layout is closed for ``cal_result_arb``, ``cal_regs`` and ``cal_miss_tracker`` only. ``cal_update_ctrl`` missed after two attempts (its best run reached detailed routing), and ``cal_rule_search`` and ``cal_parser`` were stopped for time (see Layout results). ``cal_flow_cache``, ``cal_frag_table`` and ``cal_parser`` are past 40,000 cells and one module of each is too large to be a block by itself, so each needs an RTL split before it can be laid out. A unit run with ``BLOCKS`` is expected to stop at the netlist reader's refusal of the black-box parameters (``STA-0171``). ``cal_hash`` and the top assembly have no layout, and the unit layouts route up to M7, which leaves no layer for a top level to route over them. The gate-level netlist test and the reset check from X of the release rules have not been run on a laid-out netlist.
+- Layout is closed for ``cal_result_arb``, ``cal_regs`` and ``cal_miss_tracker`` only. ``cal_update_ctrl`` missed after two attempts (its best run reached detailed routing), and ``cal_rule_search`` and ``cal_parser`` were stopped for time (see Layout results). ``cal_flow_cache`` and ``cal_frag_table`` are past 40,000 cells and one module of each is too large to be a block by itself, so each needs an RTL split before it can be laid out. ``cal_parser`` is split into blocks whose sizes are only measured after synthesis. A unit run with ``BLOCKS`` is expected to stop at the netlist reader's refusal of the black-box parameters (``STA-0171``). ``cal_hash`` and the top assembly have no layout, and the unit layouts route up to M7, which leaves no layer for a top level to route over them. The gate-level netlist test and the reset check from X of the release rules have not been run on a laid-out netlist.
 - The signed-off layouts of ``cal_regs`` and ``cal_miss_tracker`` were made with 180 ps of clock insertion delay in the minimum input delay of a unit, the slow corner's figure after clock tree synthesis. Routed trees at the fast corner are shorter (88.2 ps in ``cal_regs``), so ``syn/constraint.sdc`` now takes 88 ps. The two layouts were timed again for hold with each corner's own smallest latency by ``syn/clock_latency.tcl`` and meet it, but they were not run again with the new SDC.
 - ``make gls`` needs about an hour on a shared host, because Verilator runs out of memory on the whole flattened netlist, so each unit is built as a library of its own. Only ``fce_line_rate`` has been run on the netlist.
 - Only the port checker ``cal_fce_sva`` runs at gate level. The unit, RAM wrapper and fragment connection checkers are bound to RTL modules or internal signals that the netlist does not have.
