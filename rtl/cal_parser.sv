@@ -23,6 +23,7 @@ module cal_parser
 );
 
   localparam int unsigned Stages = 8;
+  localparam int unsigned WindowStages = 4;  // S0 to S3, the tail holds the rest
 
   logic advance;
   logic unused_cfg;
@@ -37,7 +38,7 @@ module cal_parser
   logic [Stages-1:0] valid_q;
   cal_sideband_t sideband_q[Stages];
   cal_parser_context_t context_q[Stages-1];
-  logic [HDR_WIDTH-1:0] window_q[Stages-1];
+  logic [HDR_WIDTH-1:0] window_q[WindowStages];
   cal_sideband_t sideband_in;
   cal_parser_context_t context_in;
 
@@ -74,12 +75,19 @@ module cal_parser
       end
     end
 
-    // The window and context are not needed in the result register.
-    if (stage < Stages - 1) begin : g_window
+    // The context is not needed in the result register.
+    if (stage < Stages - 1) begin : g_context
       always_ff @(posedge clk) begin
         if (advance && valid_q[stage-1]) begin
           context_q[stage] <= context_q[stage-1];
-          window_q[stage]  <= window_q[stage-1];
+        end
+      end
+    end
+
+    if (stage < WindowStages) begin : g_window
+      always_ff @(posedge clk) begin
+        if (advance && valid_q[stage-1]) begin
+          window_q[stage] <= window_q[stage-1];
         end
       end
     end
@@ -139,7 +147,6 @@ module cal_parser
   cal_parser_outer_l2_t outer_l2_q[1:6];
   cal_parser_ip_t [OUTER_L3_STARTS-1:0] outer_ip_s1;
   cal_parser_hop_t [POSITIONS-1:0] outer_hop_s1;
-  cal_parser_hop_t [POSITIONS-1:0] outer_hop_s2;
 
   always_ff @(posedge clk) begin
     if (advance && valid_q[0]) begin
@@ -159,7 +166,7 @@ module cal_parser
 
   // CYCLE 2: OUTER IP HEADER AND FIRST WALK STEPS
   cal_parser_walk_t outer_walk_fixed_c2;
-  cal_parser_walk_t outer_walk_c2;
+  cal_parser_walk_t outer_walk_c3;
 
   cal_parser_l3 #(
       .STARTS(OUTER_L3_STARTS),
@@ -171,35 +178,19 @@ module cal_parser
       .walk   (outer_walk_fixed_c2)
   );
 
-  cal_parser_chain #(
-      .STEPS(STEPS_FIRST)
-  ) u_outer_chain_first (
-      .walk_in (outer_walk_fixed_c2),
-      .hop     (outer_hop_s1),
-      .walk_out(outer_walk_c2)
+  // The walk block holds the S2 walk and hop registers and ends the walk in cycle 3.
+  cal_parser_walk u_outer_walk (
+      .clk       (clk),
+      .advance   (advance),
+      .valid     (valid_q[1]),
+      .walk_fixed(outer_walk_fixed_c2),
+      .hop       (outer_hop_s1),
+      .walk_out  (outer_walk_c3)
   );
-
-  cal_parser_walk_t outer_walk_q[2:6];
-
-  always_ff @(posedge clk) begin
-    if (advance && valid_q[1]) begin
-      outer_walk_q[2] <= outer_walk_c2;
-      outer_hop_s2    <= outer_hop_s1;
-    end
-  end
 
   // CYCLE 3: OUTER WALK END AND L4 CANDIDATE DECODE
-  cal_parser_walk_t outer_walk_c3;
   cal_parser_transport_t [POSITIONS-1:0] outer_transport_c3;
   cal_ethertype_t [ETHERTYPE_POSITIONS-1:0] inner_ethertype_c3;
-
-  cal_parser_chain #(
-      .STEPS(STEPS_SECOND)
-  ) u_outer_chain_second (
-      .walk_in (outer_walk_q[2]),
-      .hop     (outer_hop_s2),
-      .walk_out(outer_walk_c3)
-  );
 
   for (genvar position = 0; position < POSITIONS; position++) begin : g_outer_transport
     cal_parser_transport #(
@@ -219,6 +210,7 @@ module cal_parser
     );
   end
 
+  cal_parser_walk_t outer_walk_q[3:6];
   cal_parser_transport_t [POSITIONS-1:0] outer_transport_s3;
   cal_ethertype_t [ETHERTYPE_POSITIONS-1:0] inner_ethertype_s3;
 
@@ -353,7 +345,6 @@ module cal_parser
   cal_parser_tunnel_t tunnel_q[4:6];
   cal_parser_ip_t [INNER_L3_STARTS-1:0] inner_ip_s4;
   cal_parser_hop_t [POSITIONS-1:0] inner_hop_s4;
-  cal_parser_hop_t [POSITIONS-1:0] inner_hop_s5;
 
   always_ff @(posedge clk) begin
     if (advance && valid_q[3]) begin
@@ -373,7 +364,7 @@ module cal_parser
 
   // CYCLE 5: INNER IP HEADER AND FIRST WALK STEPS
   cal_parser_walk_t inner_walk_fixed_c5;
-  cal_parser_walk_t inner_walk_c5;
+  cal_parser_walk_t inner_walk_c6;
 
   cal_parser_l3 #(
       .STARTS(INNER_L3_STARTS),
@@ -385,87 +376,40 @@ module cal_parser
       .walk   (inner_walk_fixed_c5)
   );
 
-  cal_parser_chain #(
-      .STEPS(STEPS_FIRST)
-  ) u_inner_chain_first (
-      .walk_in (inner_walk_fixed_c5),
-      .hop     (inner_hop_s4),
-      .walk_out(inner_walk_c5)
+  // The walk block holds the S5 walk and hop registers and ends the walk in cycle 6.
+  cal_parser_walk u_inner_walk (
+      .clk       (clk),
+      .advance   (advance),
+      .valid     (valid_q[4]),
+      .walk_fixed(inner_walk_fixed_c5),
+      .hop       (inner_hop_s4),
+      .walk_out  (inner_walk_c6)
   );
-
-  cal_parser_walk_t inner_walk_q[5:6];
-
-  always_ff @(posedge clk) begin
-    if (advance && valid_q[4]) begin
-      inner_walk_q[5] <= inner_walk_c5;
-      inner_hop_s5    <= inner_hop_s4;
-    end
-  end
 
   // CYCLE 6: INNER WALK END
-  cal_parser_walk_t inner_walk_c6;
-
-  cal_parser_chain #(
-      .STEPS(STEPS_SECOND)
-  ) u_inner_chain_second (
-      .walk_in (inner_walk_q[5]),
-      .hop     (inner_hop_s5),
-      .walk_out(inner_walk_c6)
-  );
+  cal_parser_walk_t inner_walk_s6;
 
   always_ff @(posedge clk) begin
     if (advance && valid_q[5]) begin
-      inner_walk_q[6] <= inner_walk_c6;
+      inner_walk_s6 <= inner_walk_c6;
     end
   end
 
   // CYCLE 7: INNER L4 AND RESULT
-  cal_parser_transport_t [POSITIONS-1:0] inner_transport_c7;
-  logic inner_l4_cut_frame_c7;
-  logic inner_l4_cut_window_c7;
-  cal_tunnel_e inner_tunnel_unused;
-  logic inner_inner_unused;
-  logic [POSITIONS-1:0] inner_base_unused;
   cal_parse_t result_c7;
 
-  for (genvar position = 0; position < POSITIONS; position++) begin : g_inner_transport
-    cal_parser_transport #(
-        .START(4 * position + INNER_ALIGN)
-    ) u_transport (
-        .window    (window_q[6]),
-        .frame_len (context_q[6].frame_len),
-        .vxlan_port(context_q[6].vxlan_port),
-        .transport (inner_transport_c7[position])
-    );
-  end
-
-  cal_parser_l4 #(
-      .TUNNELS(1'b0)
-  ) u_inner_l4 (
-      .upper      (inner_walk_q[6].upper),
-      .upper_at   (inner_walk_q[6].upper_at),
-      .upper_next (inner_walk_q[6].upper_next),
-      .transport  (inner_transport_c7),
-      .inner_used (1'b0),
-      .cut_frame  (inner_l4_cut_frame_c7),
-      .cut_window (inner_l4_cut_window_c7),
-      .tunnel_type(inner_tunnel_unused),
-      .inner      (inner_inner_unused),
-      .inner_base (inner_base_unused)
-  );
-
-  cal_parser_build u_build (
-      .window             (window_q[6]),
-      .mac_error          (context_q[6].mac_error),
-      .port_cfg           (context_q[6].port_cfg),
-      .port               (sideband_q[6].port),
-      .outer_l2           (outer_l2_q[6]),
-      .outer_walk         (outer_walk_q[6]),
-      .tunnel             (tunnel_q[6]),
-      .inner_walk         (inner_walk_q[6]),
-      .inner_l4_cut_frame (inner_l4_cut_frame_c7),
-      .inner_l4_cut_window(inner_l4_cut_window_c7),
-      .result             (result_c7)
+  cal_parser_tail u_tail (
+      .clk          (clk),
+      .advance      (advance),
+      .window_valid (valid_q[5:3]),
+      .window_s3    (window_q[3]),
+      .context_s6   (context_q[6]),
+      .port_s6      (sideband_q[6].port),
+      .outer_l2_s6  (outer_l2_q[6]),
+      .outer_walk_s6(outer_walk_q[6]),
+      .tunnel_s6    (tunnel_q[6]),
+      .inner_walk_s6(inner_walk_s6),
+      .result_c7    (result_c7)
   );
 
   // S7 RESULT
