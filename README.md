@@ -178,21 +178,21 @@ Gate-level results
 Layout results
 --------------
 
-Three units have a finished layout that signs off. The figures come from ``syn/pnr_report.py`` at the end of ``make pnr PNR_DESIGNS=<unit> NUM_CORES=3`` (``NUM_CORES=2`` for ``cal_result_arb``). The ``cal_result_arb`` layout predates the unit insertion delay in the minimum input delay.
+Three units have a finished layout that signs off. The figures come from ``syn/pnr_report.py`` at the end of ``make pnr PNR_DESIGNS=<unit> NUM_CORES=3`` (``NUM_CORES=2`` for ``cal_result_arb``). ``cal_result_arb`` was laid out again on this release with the current ``syn/constraint.sdc``, the 88 ps unit insertion delay included, and its figures were also read with ``python3 syn/pnr_report.py --work build/pnr --design cal_fce_cal_result_arb``. The other two layouts are older and were made with 180 ps.
 
 | Figure | Target | ``cal_result_arb`` | ``cal_regs`` | ``cal_miss_tracker`` |
 |---|---|---|---|---|
-| Cells after synthesis | none | 1,863 | 12,468 | 35,473 |
-| Cell area, utilization | none | 279.8 um2, 44.0% | 1,773.7 um2, 43.5% | 4,892.9 um2, 41.1% |
-| Setup worst slack, WC and BC | 0 ps or more | +481.5 ps and +787.7 ps | +619.7 ps and +852.8 ps | +887.5 ps and +1,399.1 ps |
-| Hold worst slack, WC and BC | 0 ps or more | +2.8 ps and +22.3 ps | +56.2 ps and +37.6 ps | +63.5 ps and +37.4 ps |
+| Cells after synthesis | none | 1,632 | 12,468 | 35,473 |
+| Cell area, utilization | none | 237.5 um2, 43.6% | 1,773.7 um2, 43.5% | 4,892.9 um2, 41.1% |
+| Setup worst slack, WC and BC | 0 ps or more | +505.0 ps and +807.6 ps | +619.7 ps and +852.8 ps | +887.5 ps and +1,399.1 ps |
+| Hold worst slack, WC and BC | 0 ps or more | +33.0 ps and +45.7 ps | +56.2 ps and +37.6 ps | +63.5 ps and +37.4 ps |
 | Total negative slack, setup and hold, both corners | 0 | 0 | 0 | 0 |
 | Routing DRC violations | 0 | 0 (after 4 router iterations) | 0 (after 4 router iterations) | 0 (after 6 router iterations) |
 | Nets without routing | 0 | 0 | 0 | 0 |
 | Macros | none | 0 | 0 | 0 |
-| Power, WC and BC | none | 0.656 mW and 1.05 mW | 1.33 mW and 2.10 mW | 13.7 mW and 21.8 mW |
+| Power, WC and BC | none | 0.555 mW and 0.890 mW | 1.33 mW and 2.10 mW | 13.7 mW and 21.8 mW |
 
-At the slow corner the worst setup path of ``cal_result_arb`` runs from the input ``res_ready`` through logic to the output ``arb_frag_wb_result``, so it carries both port budgets. Its worst hold path is the removal check from ``rst_n``. Its sign-off figures were read again with the final report step alone (``do-6_report`` of the flow) after a fix to ``syn/signoff.tcl``, which had reported the worst slack of the first path group instead of the worst of all groups.
+At the slow corner the worst setup path of ``cal_result_arb`` runs from the input ``tracker_arb_valid`` through logic to the output ``arb_frag_wb_result``, so it carries both port budgets. Its worst hold path at the slow corner is the removal check from ``rst_n``. The run took 9 minutes, with router violations 240 after the initial route, then 14, 1 and 0. The layout it replaces, made with 180 ps, gave +481.5 ps and +787.7 ps of setup slack and +2.8 ps and +22.3 ps of hold slack.
 
 The runs below were made on the machine shared with other builds, at a load of 6 to 9 on 8 cores, two layouts at a time with 3 cores each. With the insertion delay in the minimum input delay, clock tree synthesis inserted 26 hold buffers in ``cal_miss_tracker`` and none in ``cal_regs``, against 1,701 and 299 before.
 
@@ -202,10 +202,14 @@ The runs below were made on the machine shared with other builds, at a load of 6
 | ``cal_miss_tracker`` | ``make pnr PNR_DESIGNS=cal_miss_tracker NUM_CORES=3`` | signed off | above. Pin access 12 minutes, router violations 8,757 after the initial route, then 934, 495, 2, 1, 1 and 0 | 138 minutes, 11.8 GB in detailed routing |
 | ``cal_update_ctrl``, first attempt | ``make pnr PNR_DESIGNS=cal_update_ctrl NUM_CORES=3`` | pin placement failed: 5,261 ports for 3,432 positions on M4 and M5 | 22,403 cells after synthesis | 5 minutes |
 | ``cal_update_ctrl``, second attempt | the same, with pins on M4 to M7 | detailed routing, 30% of the initial route with 2,499 violations, stopped 42 minutes into the run | after global routing: 27,226 instances, 3,003 um2 at 45%, setup +465.0 ps, hold +39.5 ps, total negative slack 0, no overflow but 68% of M2, 65% of M3 and 56% of M4 used (flow metrics with global route parasitics) | 42 minutes, 6.1 GB in detailed routing |
-| ``cal_rule_search`` | ``make pnr PNR_DESIGNS=cal_rule_search NUM_CORES=3`` | global placement, after its routability stage, which ended without reaching its congestion target, stopped for time 39 minutes into the run | 35,730 cells after synthesis with 56 RAM macros of 137,113 um2, which take a 353,285 um2 core at 40% utilization, 4,660 ports (macro placer and pin placer logs) | 39 minutes, 0.7 GB |
+| ``cal_rule_search``, earlier run, not counted as an attempt | ``make pnr PNR_DESIGNS=cal_rule_search NUM_CORES=3`` | global placement, after its routability stage, which ended without reaching its congestion target, stopped for time 39 minutes into the run | 35,730 cells after synthesis with 56 RAM macros of 137,113 um2, which take a 353,285 um2 core at 40% utilization, 4,660 ports (macro placer and pin placer logs) | 39 minutes, 0.7 GB |
+| ``cal_rule_search``, first attempt | the same | detailed placement, stopped for time 72 minutes into the run | 35,730 cells after synthesis and the same floorplan as the earlier run (4,662 ports). Global placement took 42 minutes and its routability stage again ended at a congestion of 1.02 without reaching its target. After placement repair: 71,155 instances, setup -216.0 ps, total negative slack -4,218.9 ps, hold +38.9 ps (flow metrics, ideal clock, placement parasitics) | 72 minutes, 2.6 GB in global placement |
+| ``cal_hash``, first attempt | ``make pnr PNR_DESIGNS=cal_hash NUM_CORES=3`` | detailed routing, initial route finished with 9,611 violations, first repair iteration at 10%, stopped for time 97 minutes into the run | 34,889 cells after synthesis, 1,112 ports, 11,043 um2 core. Clock tree synthesis inserted 48 hold buffers and left setup at +1.3 ps. After global routing: 38,960 instances, 4,668 um2 at 42%, setup -23.9 ps, total negative slack -36.4 ps, hold +19.5 ps, no overflow, 46% of M2, 39% of M3 and 19% of M4 used (flow metrics with global route parasitics) | 97 minutes, 11.2 GB in detailed routing, the initial route alone 53 minutes |
 | ``cal_parser``, its block ``cal_parser_build`` (``PNR_BLOCK=1``) | ``make pnr PNR_DESIGNS=cal_parser NUM_CORES=3`` | detailed routing, 50% of the initial route with 5,834 violations, stopped for time 23 minutes into the run | 12,338 cells after synthesis, 2,352 ports for 2,468 positions on M4 and M5. After global routing: 13,394 instances, 1,442 um2 at 42%, setup +122.9 ps, hold +230.0 ps, total negative slack 0, no overflow but 71% of M2 and M3, 62% of M4 and 51% of M5 used (flow metrics with global route parasitics) | 23 minutes, 2.5 GB in detailed routing |
 
 We stopped the second attempt at ``cal_update_ctrl`` at 02:50 UTC. It could not have finished by the end of the layout window, and with the miss tracker in detailed routing the two runs held 17 GB and less than 4 GB of the machine was left free. After its two attempts the unit stays a miss with the figures above. Its routing demand after global routing is about twice that of the miss tracker on each lower layer, because its key and mask buses bring 5,261 ports into 27,000 instances, so a later run should lower its core utilization. The runs of ``cal_rule_search`` and ``cal_parser`` were started in the last 40 minutes of the layout window and stopped for time at 03:30 UTC. The parser run was its first sub-unit, ``cal_parser_build``, laid out as a block, which put the block power grid and the M5 routing limit through global routing.
+
+Neither unit run of this release could finish inside the layout window, so we stopped both. The rule search was still in detailed placement after 72 minutes, with clock tree synthesis, pin access and all of detailed routing ahead, and the miss tracker, of the same size, spent 99 minutes in detailed routing alone. The hash run needed 53 minutes for its initial route, and its first repair iteration ran at about the same pace with 9,611 violations to clear. We count each run as the first attempt at its unit, because each showed negative setup slack before routing on a path that needs an RTL change (see Known issues) before a second attempt is worth its two and a half hours. The earlier runs of both units are not counted.
 
 Clock latency at the flops of each unit tree, from ``syn/clock_latency.tcl`` (command above) on ``4_cts.odb`` after clock tree synthesis and on ``6_final.odb`` with the extracted parasitics of the finished layout:
 
@@ -229,7 +233,7 @@ The three units past 40,000 cells do not yet split into blocks of the right size
 
 The black-box synthesis stops before the flow reads the netlist. slang writes the localparams of a black-box module, and one of its loop variables, as parameters of the instance, and the netlist reader of OpenROAD refuses the parameter list (``STA-0171``). We expect a unit run with ``BLOCKS`` to meet the same refusal, because the flow takes its blocks as black boxes in the same way, until these parameters are removed, which we have not done. The sub-unit runs themselves (``PNR_BLOCK=1``) and ``syn/pdn_blocks.tcl`` have not been through a finished layout either.
 
-We did not lay out ``cal_flow_cache``, ``cal_frag_table`` and ``cal_hash`` (the previous release stopped ``cal_hash`` at 60% of the initial route with 5,169 violations). The top assembly ``cal_fce`` was not attempted. The unit layouts route up to M7 and carry the platform's default power grid with pins on M6, so a top level cannot route over them. The top assembly needs the units laid out as blocks (``PNR_BLOCK=1``) or routing channels between them, and a floorplan that places the units and pins, which is not written.
+We did not lay out ``cal_flow_cache`` and ``cal_frag_table``. The previous release stopped ``cal_hash`` at 60% of the initial route with 5,169 violations. The top assembly ``cal_fce`` was not attempted. The unit layouts route up to M7 and carry the platform's default power grid with pins on M6, so a top level cannot route over them. The top assembly needs the units laid out as blocks (``PNR_BLOCK=1``) or routing channels between them, and a floorplan that places the units and pins, which is not written.
 
 Known issues
 ------------
@@ -237,7 +241,9 @@ Known issues
 Each line is a missed target, a failing test, an unbuilt feature or a known weakness, with its reason.
 
 - The capacity trace meets the hit ratio target by 0.02% (``fce_zipf_capacity``, 90.02%). At seed 32 its 200,000 headers touch 19,953 flows and the rule search ran 19,956 times, so nearly every miss is the first header of a new flow and no cache could do better on this trace. The trace follows the flow statistics of the reference document "Hardware acceleration of traffic classifiers" (chapter on flow caching), where most flows are short. Earlier draws of the same trace definition, from the shared random stream, touched between about 19,500 and 24,000 flows, so the figure passes or misses with the draw, not with the design. The seed is the one the test has always used.
-- Layout is closed for ``cal_result_arb``, ``cal_regs`` and ``cal_miss_tracker`` only. ``cal_update_ctrl`` missed after two attempts (its best run reached detailed routing), and ``cal_rule_search`` and ``cal_parser`` were stopped for time (see Layout results). ``cal_flow_cache``, ``cal_frag_table`` and ``cal_parser`` are past 40,000 cells and one module of each is too large to be a block by itself, so each needs an RTL split before it can be laid out. A unit run with ``BLOCKS`` is expected to stop at the netlist reader's refusal of the black-box parameters (``STA-0171``). ``cal_hash`` and the top assembly have no layout, and the unit layouts route up to M7, which leaves no layer for a top level to route over them. The gate-level netlist test and the reset check from X of the release rules have not been run on a laid-out netlist.
+- Layout is closed for ``cal_result_arb``, ``cal_regs`` and ``cal_miss_tracker`` only. ``cal_update_ctrl`` missed after two attempts (its best run reached detailed routing). ``cal_rule_search`` and ``cal_hash`` were stopped for time in their first attempts, in detailed placement and in detailed routing, and ``cal_parser`` was stopped for time in its first block (see Layout results). ``cal_flow_cache``, ``cal_frag_table`` and ``cal_parser`` are past 40,000 cells and one module of each is too large to be a block by itself, so each needs an RTL split before it can be laid out. A unit run with ``BLOCKS`` is expected to stop at the netlist reader's refusal of the black-box parameters (``STA-0171``). The top assembly has no layout, and the unit layouts route up to M7, which leaves no layer for a top level to route over them. The gate-level netlist test and the reset check from X of the release rules have not been run on a laid-out netlist.
+- ``cal_rule_search`` sends the read data of its store macros to the update controller on ``search_update_bank_rdata`` without a register. In its layout the macros spread the unit over a 594 um square, and after placement repair that path had -216.0 ps of setup slack at the slow corner, with 950 ps of wire between a macro pin and its first buffer. The unit needs a register on that port, or macros placed next to the port, before its second attempt.
+- The register read of ``cal_hash`` is combinational from ``regs_hash_addr`` to ``hash_regs_rdata``, so a unit run leaves it 40% of the cycle between the two port budgets. Its first layout attempt had +1.3 ps of setup slack on that path after clock tree synthesis and -23.9 ps after global routing, so the read data needs a register in ``cal_hash`` before the second attempt.
 - The signed-off layouts of ``cal_regs`` and ``cal_miss_tracker`` were made with 180 ps of clock insertion delay in the minimum input delay of a unit, the slow corner's figure after clock tree synthesis. Routed trees at the fast corner are shorter (88.2 ps in ``cal_regs``), so ``syn/constraint.sdc`` now takes 88 ps. The two layouts were timed again for hold with each corner's own smallest latency by ``syn/clock_latency.tcl`` and meet it, but they were not run again with the new SDC.
 - ``make gls`` needs about an hour on a shared host, because Verilator runs out of memory on the whole flattened netlist, so each unit is built as a library of its own. Only ``fce_line_rate`` has been run on the netlist.
 - Only the port checker ``cal_fce_sva`` runs at gate level. The unit, RAM wrapper and fragment connection checkers are bound to RTL modules or internal signals that the netlist does not have.
