@@ -206,10 +206,11 @@ The runs below were made on the machine shared with other builds, at a load of 6
 | ``cal_rule_search``, first attempt | the same | detailed placement, stopped for time 72 minutes into the run | 35,730 cells after synthesis and the same floorplan as the earlier run (4,662 ports). Global placement took 42 minutes and its routability stage again ended at a congestion of 1.02 without reaching its target. After placement repair: 71,155 instances, setup -216.0 ps, total negative slack -4,218.9 ps, hold +38.9 ps (flow metrics, ideal clock, placement parasitics) | 72 minutes, 2.6 GB in global placement |
 | ``cal_hash``, first attempt | ``make pnr PNR_DESIGNS=cal_hash NUM_CORES=3`` | detailed routing, initial route finished with 9,611 violations, first repair iteration at 10%, stopped for time 97 minutes into the run | 34,889 cells after synthesis, 1,112 ports, 11,043 um2 core. Clock tree synthesis inserted 48 hold buffers and left setup at +1.3 ps. After global routing: 38,960 instances, 4,668 um2 at 42%, setup -23.9 ps, total negative slack -36.4 ps, hold +19.5 ps, no overflow, 46% of M2, 39% of M3 and 19% of M4 used (flow metrics with global route parasitics) | 97 minutes, 11.2 GB in detailed routing, the initial route alone 53 minutes |
 | ``cal_parser``, its block ``cal_parser_build`` (``PNR_BLOCK=1``) | ``make pnr PNR_DESIGNS=cal_parser NUM_CORES=3`` | detailed routing, 50% of the initial route with 5,834 violations, stopped for time 23 minutes into the run | 12,338 cells after synthesis, 2,352 ports for 2,468 positions on M4 and M5. After global routing: 13,394 instances, 1,442 um2 at 42%, setup +122.9 ps, hold +230.0 ps, total negative slack 0, no overflow but 71% of M2 and M3, 62% of M4 and 51% of M5 used (flow metrics with global route parasitics) | 23 minutes, 2.5 GB in detailed routing |
+| ``cal_parser_build``, first attempt | the same | detailed routing, 24,572 violations after the initial route and 15,948 after the first repair iteration, stopped for time 61 minutes into the run | the same synthesis and global routing as the run before, with hold +138.0 ps after global routing because of the smaller unit insertion delay. Most violations are end-of-line keep-out, short and spacing violations on M2 to M4 | 61 minutes, 3.3 GB in detailed routing |
 
 We stopped the second attempt at ``cal_update_ctrl`` at 02:50 UTC. It could not have finished by the end of the layout window, and with the miss tracker in detailed routing the two runs held 17 GB and less than 4 GB of the machine was left free. After its two attempts the unit stays a miss with the figures above. Its routing demand after global routing is about twice that of the miss tracker on each lower layer, because its key and mask buses bring 5,261 ports into 27,000 instances, so a later run should lower its core utilization. The runs of ``cal_rule_search`` and ``cal_parser`` were started in the last 40 minutes of the layout window and stopped for time at 03:30 UTC. The parser run was its first sub-unit, ``cal_parser_build``, laid out as a block, which put the block power grid and the M5 routing limit through global routing.
 
-Neither unit run of this release could finish inside the layout window, so we stopped both. The rule search was still in detailed placement after 72 minutes, with clock tree synthesis, pin access and all of detailed routing ahead, and the miss tracker, of the same size, spent 99 minutes in detailed routing alone. The hash run needed 53 minutes for its initial route, and its first repair iteration ran at about the same pace with 9,611 violations to clear. We count each run as the first attempt at its unit, because each showed negative setup slack before routing on a path that needs an RTL change (see Known issues) before a second attempt is worth its two and a half hours. The earlier runs of both units are not counted.
+Neither unit run of this release could finish inside the layout window, so we stopped both. The rule search was still in detailed placement after 72 minutes, with clock tree synthesis, pin access and all of detailed routing ahead, and the miss tracker, of the same size, spent 99 minutes in detailed routing alone. The hash run needed 53 minutes for its initial route, and its first repair iteration ran at about the same pace with 9,611 violations to clear. We count each run as the first attempt at its unit, because each showed negative setup slack before routing on a path that needs an RTL change (see Known issues) before a second attempt is worth its two and a half hours. The earlier runs of both units are not counted. We stopped the parser block after its first repair iteration, 21 minutes long, which cleared only 35% of its violations, so it had no prospect of routing before the window closed. We count that run as the first attempt at the block, because its routing demand (71% of M2 and M3 after global routing, with M5 as the top layer of a block) is the failure, and a second attempt needs a lower core utilization for this block in ``syn/config.mk``.
 
 Clock latency at the flops of each unit tree, from ``syn/clock_latency.tcl`` (command above) on ``4_cts.odb`` after clock tree synthesis and on ``6_final.odb`` with the extracted parasitics of the finished layout:
 
@@ -241,7 +242,7 @@ Known issues
 Each line is a missed target, a failing test, an unbuilt feature or a known weakness, with its reason.
 
 - The capacity trace meets the hit ratio target by 0.02% (``fce_zipf_capacity``, 90.02%). At seed 32 its 200,000 headers touch 19,953 flows and the rule search ran 19,956 times, so nearly every miss is the first header of a new flow and no cache could do better on this trace. The trace follows the flow statistics of the reference document "Hardware acceleration of traffic classifiers" (chapter on flow caching), where most flows are short. Earlier draws of the same trace definition, from the shared random stream, touched between about 19,500 and 24,000 flows, so the figure passes or misses with the draw, not with the design. The seed is the one the test has always used.
-- Layout is closed for ``cal_result_arb``, ``cal_regs`` and ``cal_miss_tracker`` only. ``cal_update_ctrl`` missed after two attempts (its best run reached detailed routing). ``cal_rule_search`` and ``cal_hash`` were stopped for time in their first attempts, in detailed placement and in detailed routing, and ``cal_parser`` was stopped for time in its first block (see Layout results). ``cal_flow_cache``, ``cal_frag_table`` and ``cal_parser`` are past 40,000 cells and one module of each is too large to be a block by itself, so each needs an RTL split before it can be laid out. A unit run with ``BLOCKS`` is expected to stop at the netlist reader's refusal of the black-box parameters (``STA-0171``). The top assembly has no layout, and the unit layouts route up to M7, which leaves no layer for a top level to route over them. The gate-level netlist test and the reset check from X of the release rules have not been run on a laid-out netlist.
+- Layout is closed for ``cal_result_arb``, ``cal_regs`` and ``cal_miss_tracker`` only. ``cal_update_ctrl`` missed after two attempts (its best run reached detailed routing). ``cal_rule_search`` and ``cal_hash`` were stopped for time in their first attempts, in detailed placement and in detailed routing, and the first block of ``cal_parser``, ``cal_parser_build``, was stopped for time in detailed routing in its first attempt with 15,948 violations left (see Layout results). ``cal_flow_cache``, ``cal_frag_table`` and ``cal_parser`` are past 40,000 cells and one module of each is too large to be a block by itself, so each needs an RTL split before it can be laid out. A unit run with ``BLOCKS`` is expected to stop at the netlist reader's refusal of the black-box parameters (``STA-0171``). The top assembly has no layout, and the unit layouts route up to M7, which leaves no layer for a top level to route over them. The gate-level netlist test and the reset check from X of the release rules have not been run on a laid-out netlist.
 - ``cal_rule_search`` sends the read data of its store macros to the update controller on ``search_update_bank_rdata`` without a register. In its layout the macros spread the unit over a 594 um square, and after placement repair that path had -216.0 ps of setup slack at the slow corner, with 950 ps of wire between a macro pin and its first buffer. The unit needs a register on that port, or macros placed next to the port, before its second attempt.
 - The register read of ``cal_hash`` is combinational from ``regs_hash_addr`` to ``hash_regs_rdata``, so a unit run leaves it 40% of the cycle between the two port budgets. Its first layout attempt had +1.3 ps of setup slack on that path after clock tree synthesis and -23.9 ps after global routing, so the read data needs a register in ``cal_hash`` before the second attempt.
 - The signed-off layouts of ``cal_regs`` and ``cal_miss_tracker`` were made with 180 ps of clock insertion delay in the minimum input delay of a unit, the slow corner's figure after clock tree synthesis. Routed trees at the fast corner are shorter (88.2 ps in ``cal_regs``), so ``syn/constraint.sdc`` now takes 88 ps. The two layouts were timed again for hold with each corner's own smallest latency by ``syn/clock_latency.tcl`` and meet it, but they were not run again with the new SDC.
