@@ -17,6 +17,10 @@ export ADDER_MAP_FILE =
 # macros by name.
 export SYNTH_SLANG_ARGS = --no-implicit-memories
 
+# Black boxes, the blocks of a unit or the top among them, lose the parameters that the
+# frontend writes on their instances, which the netlist reader of OpenROAD refuses.
+export SYNTH_CANONICALIZE_TCL = $(dir $(DESIGN_CONFIG))blackbox_parameters.tcl
+
 # Units of the top level keep their hierarchy so that make synth can report each one. The
 # list comes from syn/synth.py with the sources, and the size threshold is set high so that
 # nothing below a unit is kept.

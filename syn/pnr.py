@@ -75,10 +75,23 @@ def lay_out(flow_home, work, design, nickname, target, extra):
             return failed + 1
         block_list = [f"BLOCKS={' '.join(blocks)}"] if blocks else []
 
+    # A black box has no LEF master to link, so the run ends with the netlist, which is then
+    # read by the netlist reader of OpenROAD alone.
     log = work / f"{nickname.removeprefix(TOP + '_')}.log"
-    if not run_flow(flow_home, work, design, nickname, target, extra + block_list, log):
+    netlist = results / nickname / "base" / "1_2_yosys.v"
+    last = str(netlist) if target == "synth" and blocks else target
+    if not run_flow(flow_home, work, design, nickname, last, extra + block_list, log):
         print(f"FAIL pnr {design}, flow stopped, log {log}")
         return failed + 1
+    if last == str(netlist):
+        script = work / f"{nickname}_read.tcl"
+        script.write_text(f"read_verilog {netlist}\n")
+        reader = subprocess.run(["openroad", "-no_init", "-no_splash", "-exit", str(script)],
+                                capture_output=True, text=True)
+        errors = re.findall(r"^\[ERROR.*$", reader.stdout + reader.stderr, re.MULTILINE)
+        if reader.returncode != 0 or errors:
+            print(f"FAIL pnr {design}, netlist not read: {' '.join(errors) or reader.returncode}")
+            return failed + 1
     if target not in ("generate_abstract", "finish"):
         stat = work / "reports" / "asap7" / nickname / "base" / "synth_stat.txt"
         text = stat.read_text() if stat.exists() else ""
