@@ -55,18 +55,22 @@ export IO_PLACER_H = M4 M6
 export IO_PLACER_V = M5 M7
 
 # BLOCKS
-# A sub-unit, laid out on its own and placed as a block by its unit's run, keeps its power
-# grid and its wiring to M5 and has no RAM macros. Its unit routes over it on M6 and M7 and
-# connects its grid to the sub-unit's M5 stripes. A run that places blocks next to RAM macros
-# needs a macro grid for each kind.
+# Layers are shared out by level. A sub-unit, laid out on its own with PNR_BLOCK=1 and placed
+# as a block by its unit's run, keeps its wiring and the platform's block grid on M5 and
+# below. A unit routes on M2 to M7, over its sub-units on M6 and M7, and its grid
+# (syn/pdn_unit.tcl) has power pins on M7. The top level routes in the channels between
+# units on M2 to M7 and over the units on M8 and M9, where its grid meets their M7 pins.
 ifeq ($(PNR_BLOCK),1)
 export PDN_TCL = $(FLOW_HOME)/platforms/asap7/openRoad/pdn/BLOCK_grid_strategy.tcl
 export MAX_ROUTING_LAYER = M5
 export IO_PLACER_H = M4
 export IO_PLACER_V = M5
-endif
-ifneq ($(BLOCKS),)
-export PDN_TCL = $(dir $(DESIGN_CONFIG))pdn_blocks.tcl
+else ifeq ($(DESIGN_NAME),cal_fce)
+export PDN_TCL = $(dir $(DESIGN_CONFIG))pdn_top.tcl
+export MAX_ROUTING_LAYER = M9
+export LAYER_PARASITICS_FILE = $(dir $(DESIGN_CONFIG))rc_top.tcl
+else
+export PDN_TCL = $(dir $(DESIGN_CONFIG))pdn_unit.tcl
 endif
 
 # ROUTING
