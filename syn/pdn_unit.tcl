@@ -37,8 +37,8 @@ foreach macro [find_macros] {
 }
 
 if {[dict size $blocks] > 0} {
-  define_pdn_grid -macro -cells [dict keys $blocks] \
-    -halo "$::env(MACRO_ROWS_HALO_X) $::env(MACRO_ROWS_HALO_Y) $::env(MACRO_ROWS_HALO_X) $::env(MACRO_ROWS_HALO_Y)" \
+  set halo "$::env(MACRO_ROWS_HALO_X) $::env(MACRO_ROWS_HALO_Y)"
+  define_pdn_grid -macro -cells [dict keys $blocks] -halo "$halo $halo" \
     -voltage_domains {CORE} -name {blocks}
   add_pdn_connect -grid {blocks} -layers {M5 M6}
 }

@@ -263,11 +263,14 @@ def assemble_top(flow_home, work, target, extra, partial):
                     [unit for _, unit in present]):
         print(f"FAIL pnr {TOP}, flow stopped, log {log}")
         return 1
-    if missing or last != "finish":
+    if last != "finish":
         print(f"NOTE pnr {TOP} stopped after {last}, no sign-off figures")
         return 1
     report = subprocess.run([sys.executable, str(ROOT / "syn" / "pnr_report.py"),
                              "--work", str(work), "--design", TOP])
+    if missing:
+        print(f"NOTE pnr {TOP} figures above are of a trial without {' '.join(missing)}")
+        return 1
     return report.returncode != 0
 
 
