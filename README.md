@@ -110,9 +110,25 @@ make -C $FLOW_HOME DESIGN_CONFIG=$PWD/syn/config.mk WORK_HOME=$PWD/build/pnr \
   LATENCY_ODB=4_cts.odb LATENCY_SDC=4_cts.sdc run RUN_SCRIPT=$PWD/syn/clock_latency.tcl
 ```
 
-Three units are larger than one run handles here (``cal_parser``, ``cal_flow_cache`` and ``cal_frag_table``, past 40,000 cells), and ``make pnr`` lays each out as sub-units. ``SUB_UNITS`` in ``syn/pnr.py`` names the modules that become blocks, and every other module of the unit stays in the unit's own run. Each block module is laid out once with ``PNR_BLOCK=1``, which selects the platform's power grid for blocks and keeps the wiring on M5 and below, and all its instances use that layout. The unit's run then places the abstracts through the flow's ``BLOCKS`` support and routes over them on M6 and M7. Its power grid (``syn/pdn_blocks.tcl``) reaches the blocks on M5 and M6 and the RAM macros on M4 and M5, because the platform's grid for blocks has no connection for M4 pins. Blocks hold no RAM macros.
+Three units are larger than one run handles here (``cal_parser``, ``cal_flow_cache`` and ``cal_frag_table``, past 40,000 cells), and ``make pnr`` lays each out as sub-units. ``SUB_UNITS`` in ``syn/pnr.py`` names the modules that become blocks, and every other module of the unit stays in the unit's own run. Each block module is laid out once with ``PNR_BLOCK=1``, and all its instances use that layout. The unit's run then places the abstracts through the flow's ``BLOCKS`` support. Blocks hold no RAM macros.
 
-The flow writes a timing model of each abstract per corner, but its block support reads ``<block>_typ.lib``. ``syn/pnr.py`` copies the slow corner's model to that name for synthesis, and ``syn/config.mk`` gives each corner its own. With ``--target synth``, ``syn/pnr.py`` stops every run after synthesis and takes the blocks of a unit as black boxes, which gives the size of each piece without a layout.
+The routing layers are shared out by level, so that every level routes over the one below:
+
+| Level | Signal routing | Power grid | Power pins |
+|---|---|---|---|
+| Sub-unit (``PNR_BLOCK=1``) | M2 to M5 | the platform's grid for blocks | M5 |
+| Unit | M2 to M7, over its sub-units on M6 and M7 | ``syn/pdn_unit.tcl`` | M7 |
+| Top level ``cal_fce`` | M2 to M7 in the channels, M8 and M9 over the units | ``syn/pdn_top.tcl`` | M8 |
+
+ASAP7 has two routing layers above M7, M8 (horizontal) and M9 (vertical), both on an 80 nm pitch. The platform has their tracks, vias, extraction rules and GDS layers but stops routing at M7 by default, and its ``setRC.tcl`` gives them no resistance or capacitance. ``syn/rc_top.tcl`` gives both the figures of M7, whose narrower wire has the higher resistance, so that estimates before extraction do not take the top level's longest wires as free. Sign-off reads the extracted parasitics. The flow writes an abstract with every layer that the unit uses blocked over its whole area, so the top level can cross a unit on M8 and M9 but reaches its signal pins only from the channel beside it. Unit pins stay on the unit edges, on M4 to M7.
+
+Power follows the same stack. A unit grid has M7 straps as its power pins, and the top level's M8 straps run across the die and meet them. In the channels the top-level grid comes down to the rails of its own cells. The RAM macros connect from M4 to the unit's M5 straps, and sub-units from M5 to the unit's M6 straps. The platform's default grid, which the units laid out before used, ends on M6 under the unit's own M7 wiring, where no top level can reach it, so those units must be laid out again with ``syn/pdn_unit.tcl``. We did not take the other arrangement, every unit laid out as a block on M5 and below with the top level on M6 and M7, because it takes two layers from units that already need M7 (``cal_update_ctrl`` did not close with them) and because the units with sub-units need M6 and M7 for themselves.
+
+The top assembly, ``syn/pnr.py cal_fce`` (``make pnr PNR_DESIGNS=cal_fce``), runs once every unit has an abstract. It reads the size of each abstract and places the units in rows in pipeline order (parser, hash, flow cache, miss tracker, rule search, fragment table, update controller, result arbiter, registers), each row running back under the one before, with a 12 um channel around every unit. A row is filled up to the width of a die about twice as wide as it is high. The RAM macros stay inside their units. The header pins go on the die edge nearest ``cal_parser``, the result pins nearest ``cal_result_arb`` and the APB pins nearest ``cal_regs``, each along the span of its unit. The floorplan goes to the flow as the die and core area, a macro placement script and a pin constraint script, written to ``<work>/floorplan/``. The unit timing models carry the clock tree of each unit, so the top level keeps the plain minimum input delay of ``syn/constraint.sdc`` and times every path between units at WC and BC. With ``--partial`` the top assembly takes the units that have an abstract, takes the others as black boxes in synthesis and removes them from the netlist. Such a trial is never signed off.
+
+The flow writes a timing model of each abstract per corner, but its block support reads ``<block>_typ.lib``. ``syn/pnr.py`` copies the slow corner's model to that name for synthesis, and ``syn/config.mk`` gives each corner its own. With ``--target synth``, ``syn/pnr.py`` stops every run after synthesis and takes the blocks of a unit as black boxes, which gives the size of each piece without a layout. A black box has no LEF master to link, so such a unit run ends with its netlist, which ``syn/pnr.py`` then reads with the netlist reader of OpenROAD alone.
+
+The slang frontend puts on every instance of a black box each parameter that it meets in the module body, the localparams of generate blocks and the genvars included, with the value of the last loop pass. The netlist reader of OpenROAD accepts only ordered parameter values and stops at named ones with ``STA-0171``. A module of one generate loop with one localparam, black-boxed under a one-instance top, shows both. ``syn/blackbox_parameters.tcl`` runs in the flow's canonicalize step (``SYNTH_CANONICALIZE_TCL``) and removes the parameters of every black-box instance before the netlist is written. A run that places blocks meets the parameters earlier, in the ``hierarchy -check`` that the flow runs before that step, because the timing model of a block declares none. ``syn/pnr.py`` therefore leaves the source file of every block out of the run that places it, and the frontend takes the block from its timing model, which the flow reads first, with no parameters. A block is laid out once with its default parameters, and no instance of a block module in this design sets another value.
 
 Measured results
 ----------------
@@ -178,21 +194,21 @@ Gate-level results
 Layout results
 --------------
 
-Three units have a finished layout that signs off. The figures come from ``syn/pnr_report.py`` at the end of ``make pnr PNR_DESIGNS=<unit> NUM_CORES=3`` (``NUM_CORES=2`` for ``cal_result_arb``). The ``cal_result_arb`` layout predates the unit insertion delay in the minimum input delay.
+Three units have a finished layout that signs off. The figures come from ``syn/pnr_report.py`` at the end of ``make pnr PNR_DESIGNS=<unit> NUM_CORES=3``. ``cal_result_arb`` was laid out again on this release's RTL with the unit grid of ``syn/pdn_unit.tcl``, by ``python3 syn/pnr.py --cores 2 --work build/pnr cal_result_arb`` (the command of ``make pnr PNR_DESIGNS=cal_result_arb NUM_CORES=2``), in 12 minutes of flow steps. ``cal_regs`` and ``cal_miss_tracker`` carry the platform's default grid, so they cannot be placed by the top level as they are.
 
 | Figure | Target | ``cal_result_arb`` | ``cal_regs`` | ``cal_miss_tracker`` |
 |---|---|---|---|---|
-| Cells after synthesis | none | 1,863 | 12,468 | 35,473 |
-| Cell area, utilization | none | 279.8 um2, 44.0% | 1,773.7 um2, 43.5% | 4,892.9 um2, 41.1% |
-| Setup worst slack, WC and BC | 0 ps or more | +481.5 ps and +787.7 ps | +619.7 ps and +852.8 ps | +887.5 ps and +1,399.1 ps |
-| Hold worst slack, WC and BC | 0 ps or more | +2.8 ps and +22.3 ps | +56.2 ps and +37.6 ps | +63.5 ps and +37.4 ps |
+| Cells after synthesis | none | 1,632 | 12,468 | 35,473 |
+| Cell area, utilization | none | 237.5 um2, 43.6% | 1,773.7 um2, 43.5% | 4,892.9 um2, 41.1% |
+| Setup worst slack, WC and BC | 0 ps or more | +502.0 ps and +806.0 ps | +619.7 ps and +852.8 ps | +887.5 ps and +1,399.1 ps |
+| Hold worst slack, WC and BC | 0 ps or more | +32.6 ps and +45.7 ps | +56.2 ps and +37.6 ps | +63.5 ps and +37.4 ps |
 | Total negative slack, setup and hold, both corners | 0 | 0 | 0 | 0 |
-| Routing DRC violations | 0 | 0 (after 4 router iterations) | 0 (after 4 router iterations) | 0 (after 6 router iterations) |
+| Routing DRC violations | 0 | 0 (244 after the initial route, then 13, 7 and 0) | 0 (after 4 router iterations) | 0 (after 6 router iterations) |
 | Nets without routing | 0 | 0 | 0 | 0 |
 | Macros | none | 0 | 0 | 0 |
-| Power, WC and BC | none | 0.656 mW and 1.05 mW | 1.33 mW and 2.10 mW | 13.7 mW and 21.8 mW |
+| Power, WC and BC | none | 0.554 mW and 0.890 mW | 1.33 mW and 2.10 mW | 13.7 mW and 21.8 mW |
 
-At the slow corner the worst setup path of ``cal_result_arb`` runs from the input ``res_ready`` through logic to the output ``arb_frag_wb_result``, so it carries both port budgets. Its worst hold path is the removal check from ``rst_n``. Its sign-off figures were read again with the final report step alone (``do-6_report`` of the flow) after a fix to ``syn/signoff.tcl``, which had reported the worst slack of the first path group instead of the worst of all groups.
+The worst hold path of ``cal_result_arb`` is the removal check from ``rst_n`` to a flop of ``arb_tracker_pipe_done``.
 
 The runs below were made on the machine shared with other builds, at a load of 6 to 9 on 8 cores, two layouts at a time with 3 cores each. With the insertion delay in the minimum input delay, clock tree synthesis inserted 26 hold buffers in ``cal_miss_tracker`` and none in ``cal_regs``, against 1,701 and 299 before.
 
@@ -227,9 +243,17 @@ The three units past 40,000 cells do not yet split into blocks of the right size
 | ``cal_frag_table`` | ``cal_frag_park``, the park pool | 49,091 | 30,901 cells, the 36 register file macros and the block included | the park pool in two halves |
 | ``cal_parser`` | ``cal_parser_build``, the key builder | 12,338 | 45,367 cells, the block included, also past the limit | the parser in two pipeline halves, the outer headers to the S4 register and the inner headers and key build after it |
 
-The black-box synthesis stops before the flow reads the netlist. slang writes the localparams of a black-box module, and one of its loop variables, as parameters of the instance, and the netlist reader of OpenROAD refuses the parameter list (``STA-0171``). We expect a unit run with ``BLOCKS`` to meet the same refusal, because the flow takes its blocks as black boxes in the same way, until these parameters are removed, which we have not done. The sub-unit runs themselves (``PNR_BLOCK=1``) and ``syn/pdn_blocks.tcl`` have not been through a finished layout either.
+``python3 syn/pnr.py --target synth --cores 2 --work build/pnr_synth cal_parser`` runs to the end. The canonicalize step removed ``Start`` and ``position`` from ``u_build``, and the netlist reader of OpenROAD read the unit's netlist without an error, where the previous run stopped with ``STA-0171``. Its exit status is 1 as for every run that stops before sign-off. The sub-unit runs with ``PNR_BLOCK=1`` and a unit run with ``BLOCKS`` have not been through a finished layout.
 
-We did not lay out ``cal_flow_cache``, ``cal_frag_table`` and ``cal_hash`` (the previous release stopped ``cal_hash`` at 60% of the initial route with 5,169 violations). The top assembly ``cal_fce`` was not attempted. The unit layouts route up to M7 and carry the platform's default power grid with pins on M6, so a top level cannot route over them. The top assembly needs the units laid out as blocks (``PNR_BLOCK=1``) or routing channels between them, and a floorplan that places the units and pins, which is not written.
+We did not lay out ``cal_flow_cache``, ``cal_frag_table`` and ``cal_hash`` (the previous release stopped ``cal_hash`` at 60% of the initial route with 5,169 violations). The top assembly was tried with ``python3 syn/pnr.py --partial --cores 2 --work <work> cal_fce`` on the units that have an abstract, in a work folder holding a copy of each abstract:
+
+| Trial | Units | Furthest step | Result |
+|---|---|---|---|
+| 1 (``--target floorplan``) | ``cal_regs`` and ``cal_miss_tracker``, laid out before with the platform's default grid | power grid, stopped | Synthesis with both units as blocks, floorplan of 143.4 x 221.7 um with both units where the floorplan put them. The grid then stops with ``PDN-0006`` (VSS on M6 is blocked by obstructions on M7 for ``u_miss_tracker``), as expected for power pins under the unit's own M7 wiring. |
+| 2 (``--target grt``) | ``cal_result_arb`` with ``syn/pdn_unit.tcl`` | global routing | Die 57.6 x 57.8 um. Six M7 to M8 vias on the unit for each supply, and ``check_power_grid`` finds every shape of VDD and VSS connected. The result pins sit on the die edge next to the unit. 107 nets routed without overflow, with 145 units of demand on M9 and 1 on M8. |
+| 3 (``--target finish``) | ``cal_result_arb`` with ``syn/pdn_unit.tcl`` | finished layout, 9 minutes of flow steps | Router violations 2 after the initial route, then 1, 1 and 0, no net without routing, 83 um of wire on M9. Setup worst slack +1,320.4 ps at WC and +1,465.0 ps at BC, hold +20.4 ps and +25.6 ps, total negative slack 0. The worst paths run from the port ``res_ready`` into the timing model of the unit. ``syn/pnr_report.py`` prints PASS for these figures, and ``syn/pnr.py`` then ends with exit status 1 because the top level was partial. |
+
+No trial held two units that are connected to each other, so no path between units has been timed. Every unit must be laid out with ``syn/pdn_unit.tcl`` before the whole top level can be assembled, ``cal_regs`` and ``cal_miss_tracker`` included, and the 12 um channel has not been checked against the pin density of the large units.
 
 Known issues
 ------------
@@ -237,7 +261,9 @@ Known issues
 Each line is a missed target, a failing test, an unbuilt feature or a known weakness, with its reason.
 
 - The capacity trace meets the hit ratio target by 0.02% (``fce_zipf_capacity``, 90.02%). At seed 32 its 200,000 headers touch 19,953 flows and the rule search ran 19,956 times, so nearly every miss is the first header of a new flow and no cache could do better on this trace. The trace follows the flow statistics of the reference document "Hardware acceleration of traffic classifiers" (chapter on flow caching), where most flows are short. Earlier draws of the same trace definition, from the shared random stream, touched between about 19,500 and 24,000 flows, so the figure passes or misses with the draw, not with the design. The seed is the one the test has always used.
-- Layout is closed for ``cal_result_arb``, ``cal_regs`` and ``cal_miss_tracker`` only. ``cal_update_ctrl`` missed after two attempts (its best run reached detailed routing), and ``cal_rule_search`` and ``cal_parser`` were stopped for time (see Layout results). ``cal_flow_cache``, ``cal_frag_table`` and ``cal_parser`` are past 40,000 cells and one module of each is too large to be a block by itself, so each needs an RTL split before it can be laid out. A unit run with ``BLOCKS`` is expected to stop at the netlist reader's refusal of the black-box parameters (``STA-0171``). ``cal_hash`` and the top assembly have no layout, and the unit layouts route up to M7, which leaves no layer for a top level to route over them. The gate-level netlist test and the reset check from X of the release rules have not been run on a laid-out netlist.
+- Layout is closed for ``cal_result_arb``, ``cal_regs`` and ``cal_miss_tracker`` only. ``cal_update_ctrl`` missed after two attempts (its best run reached detailed routing), and ``cal_rule_search`` and ``cal_parser`` were stopped for time (see Layout results). ``cal_flow_cache``, ``cal_frag_table`` and ``cal_parser`` are past 40,000 cells and one module of each is too large to be a block by itself, so each needs an RTL split before it can be laid out. ``cal_hash`` and the top assembly have no layout. The signed-off ``cal_regs`` and ``cal_miss_tracker`` have their power pins on M6 under their own M7 wiring, so the top level cannot power them (``PDN-0006`` in the top-level trial) until they are laid out again with ``syn/pdn_unit.tcl``. The top assembly has been tried on ``cal_result_arb`` alone, so no path between two units has been timed. The gate-level netlist test and the reset check from X of the release rules have not been run on a laid-out netlist.
+- The platform gives M8 and M9 no wire resistance or capacitance. ``syn/rc_top.tcl`` takes M7's figures for both in the top level's estimates before extraction, which is not a measured figure. Sign-off reads the extracted parasitics, whose rules cover both layers.
+- The units are placed by a fixed rule (rows in pipeline order, 12 um channels), not by their connections, and the top-level pins only by the unit they belong to. Neither has been tried with the large units.
 - The signed-off layouts of ``cal_regs`` and ``cal_miss_tracker`` were made with 180 ps of clock insertion delay in the minimum input delay of a unit, the slow corner's figure after clock tree synthesis. Routed trees at the fast corner are shorter (88.2 ps in ``cal_regs``), so ``syn/constraint.sdc`` now takes 88 ps. The two layouts were timed again for hold with each corner's own smallest latency by ``syn/clock_latency.tcl`` and meet it, but they were not run again with the new SDC.
 - ``make gls`` needs about an hour on a shared host, because Verilator runs out of memory on the whole flattened netlist, so each unit is built as a library of its own. Only ``fce_line_rate`` has been run on the netlist.
 - Only the port checker ``cal_fce_sva`` runs at gate level. The unit, RAM wrapper and fragment connection checkers are bound to RTL modules or internal signals that the netlist does not have.
