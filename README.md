@@ -124,7 +124,7 @@ ASAP7 has two routing layers above M7, M8 (horizontal) and M9 (vertical), both o
 
 Power follows the same stack. A unit grid has M7 straps as its power pins, and the top level's M8 straps run across the die and meet them. In the channels the top-level grid comes down to the rails of its own cells. The RAM macros connect from M4 to the unit's M5 straps, and sub-units from M5 to the unit's M6 straps. The platform's default grid, which the units laid out before used, ends on M6 under the unit's own M7 wiring, where no top level can reach it, so those units must be laid out again with ``syn/pdn_unit.tcl``. We did not take the other arrangement, every unit laid out as a block on M5 and below with the top level on M6 and M7, because it takes two layers from units that already need M7 (``cal_update_ctrl`` did not close with them) and because the units with sub-units need M6 and M7 for themselves.
 
-The top assembly, ``syn/pnr.py cal_fce`` (``make pnr PNR_DESIGNS=cal_fce``), runs once every unit has an abstract. It reads the size of each abstract and places the units in rows in pipeline order (parser, hash, flow cache, miss tracker, rule search, fragment table, update controller, result arbiter, registers), each row running back under the one before, with a 12 um channel around every unit. A row is filled up to the width of a die about twice as wide as it is high. The RAM macros stay inside their units. The header pins go on the die edge nearest ``cal_parser``, the result pins nearest ``cal_result_arb`` and the APB pins nearest ``cal_regs``, each along the span of its unit. The floorplan goes to the flow as the die and core area, a macro placement script and a pin constraint script, written to ``<work>/floorplan/``. The unit timing models carry the clock tree of each unit, so the top level keeps the plain minimum input delay of ``syn/constraint.sdc`` and times every path between units at WC and BC. With ``--partial`` the top assembly takes the units that have an abstract, takes the others as black boxes in synthesis and removes them from the netlist. Such a trial is never signed off.
+The top assembly, ``syn/pnr.py cal_fce`` (``make pnr PNR_DESIGNS=cal_fce``), runs once every unit has an abstract. It reads the size of each abstract and places the units in rows in pipeline order (parser, hash, flow cache, miss tracker, rule search, fragment table, update controller, result arbiter, registers), each row running back under the one before, with a 12 um channel around every unit. A row is filled up to the width of a die about twice as wide as it is high. The RAM macros stay inside their units. The header pins go on the die edge nearest ``cal_parser``, the result pins nearest ``cal_result_arb`` and the APB pins nearest ``cal_regs``, each along the span of its unit. The floorplan goes to the flow as the die and core area, a macro placement script and a pin constraint script, written to ``<work>/floorplan/``. The unit timing models carry the clock tree of each unit, so the top level keeps the plain minimum input delay of ``syn/constraint.sdc``. It is timed at WC and BC like a unit, with each unit's own model at each corner. With ``--partial`` the top assembly takes the units that have an abstract, takes the others as black boxes in synthesis and removes them from the netlist. Such a trial is never signed off.
 
 The flow writes a timing model of each abstract per corner, but its block support reads ``<block>_typ.lib``. ``syn/pnr.py`` copies the slow corner's model to that name for synthesis, and ``syn/config.mk`` gives each corner its own. With ``--target synth``, ``syn/pnr.py`` stops every run after synthesis and takes the blocks of a unit as black boxes, which gives the size of each piece without a layout. A black box has no LEF master to link, so such a unit run ends with its netlist, which ``syn/pnr.py`` then reads with the netlist reader of OpenROAD alone.
 
