@@ -245,6 +245,8 @@ The three units past 40,000 cells do not yet split into blocks of the right size
 
 ``python3 syn/pnr.py --target synth --cores 2 --work build/pnr_synth cal_parser`` runs to the end. The canonicalize step removed ``Start`` and ``position`` from ``u_build``, and the netlist reader of OpenROAD read the unit's netlist without an error, where the previous run stopped with ``STA-0171``. Its exit status is 1 as for every run that stops before sign-off. The sub-unit runs with ``PNR_BLOCK=1`` and a unit run with ``BLOCKS`` have not been through a finished layout.
 
+A unit run with ``BLOCKS`` was tried up to its power grid on ``cal_parser``, from an abstract of ``cal_parser_build`` taken after placement (``PNR_BLOCK=1``, flow target ``place``, then ``do-generate_abstract`` with ``ABSTRACT_SOURCE=3_place``, a block of 60.8 x 60.8 um). The unit run, made through ``run_flow`` of ``syn/pnr.py`` with the flow target ``floorplan``, synthesized the unit to 45,425 cells with the block taken from its timing model, placed the block and built the grid of ``syn/pdn_unit.tcl`` with the block grid on ``u_build``. ``check_power_grid`` on that grid finds three pieces of M1 rail per supply, each about 1.4 um long, that connect to nothing. The finished ``cal_result_arb`` has none.
+
 We did not lay out ``cal_flow_cache``, ``cal_frag_table`` and ``cal_hash`` (the previous release stopped ``cal_hash`` at 60% of the initial route with 5,169 violations). The top assembly was tried with ``python3 syn/pnr.py --partial --cores 2 --work <work> cal_fce`` on the units that have an abstract, in a work folder holding a copy of each abstract:
 
 | Trial | Units | Furthest step | Result |
@@ -263,6 +265,7 @@ Each line is a missed target, a failing test, an unbuilt feature or a known weak
 - The capacity trace meets the hit ratio target by 0.02% (``fce_zipf_capacity``, 90.02%). At seed 32 its 200,000 headers touch 19,953 flows and the rule search ran 19,956 times, so nearly every miss is the first header of a new flow and no cache could do better on this trace. The trace follows the flow statistics of the reference document "Hardware acceleration of traffic classifiers" (chapter on flow caching), where most flows are short. Earlier draws of the same trace definition, from the shared random stream, touched between about 19,500 and 24,000 flows, so the figure passes or misses with the draw, not with the design. The seed is the one the test has always used.
 - Layout is closed for ``cal_result_arb``, ``cal_regs`` and ``cal_miss_tracker`` only. ``cal_update_ctrl`` missed after two attempts (its best run reached detailed routing), and ``cal_rule_search`` and ``cal_parser`` were stopped for time (see Layout results). ``cal_flow_cache``, ``cal_frag_table`` and ``cal_parser`` are past 40,000 cells and one module of each is too large to be a block by itself, so each needs an RTL split before it can be laid out. ``cal_hash`` and the top assembly have no layout. The signed-off ``cal_regs`` and ``cal_miss_tracker`` have their power pins on M6 under their own M7 wiring, so the top level cannot power them (``PDN-0006`` in the top-level trial) until they are laid out again with ``syn/pdn_unit.tcl``. The top assembly has been tried on ``cal_result_arb`` alone, so no path between two units has been timed. The gate-level netlist test and the reset check from X of the release rules have not been run on a laid-out netlist.
 - The platform gives M8 and M9 no wire resistance or capacitance. ``syn/rc_top.tcl`` takes M7's figures for both in the top level's estimates before extraction, which is not a measured figure. Sign-off reads the extracted parasitics, whose rules cover both layers.
+- In the trial of ``cal_parser`` with its sub-unit placed, ``check_power_grid`` found three unconnected M1 rail pieces of about 1.4 um per supply after the grid was built. The flow does not run that check, so a cell placed on such a piece would go unnoticed.
 - The units are placed by a fixed rule (rows in pipeline order, 12 um channels), not by their connections, and the top-level pins only by the unit they belong to. Neither has been tried with the large units.
 - The signed-off layouts of ``cal_regs`` and ``cal_miss_tracker`` were made with 180 ps of clock insertion delay in the minimum input delay of a unit, the slow corner's figure after clock tree synthesis. Routed trees at the fast corner are shorter (88.2 ps in ``cal_regs``), so ``syn/constraint.sdc`` now takes 88 ps. The two layouts were timed again for hold with each corner's own smallest latency by ``syn/clock_latency.tcl`` and meet it, but they were not run again with the new SDC.
 - ``make gls`` needs about an hour on a shared host, because Verilator runs out of memory on the whole flattened netlist, so each unit is built as a library of its own. Only ``fce_line_rate`` has been run on the netlist.
