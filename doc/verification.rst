@@ -915,18 +915,45 @@ A unit is a group of RTL files (``cal_parser*``, ``cal_hash*``, ``cal_flow_cache
 
 The report lists the five largest uncovered blocks of each unit. ``verilator_coverage --annotate --annotate-points --annotate-min 1`` copies every source that has an unhit point into ``build/coverage/annotated/``, with each point under its line and its count, and marks the unhit lines with ``%``. The exclusions of ``dv/cover_unreachable.txt`` apply to the report and not to these copies. An exclusion is a ``file:lines`` entry in ``dv/cover_unreachable.txt`` with its reason, and the report prints it as EXCLUDED. Each cover point is printed on its own line with its count from the merged file, as HIT, MISS or UNREACHABLE.
 
-We checked this form of the report on the four RAM wrapper tests alone (``make coverage TESTS='^ram_wrappers' COVERAGE_JOBS=2``). It gives the wrappers 100% of 33 lines, 100% of 22 branches and 81.8% of 6,108 toggle bits, the same figures as the earlier form of the report on the same data files. The whole regression has not been run with it.
+We first checked this form of the report on the four RAM wrapper tests alone (``make coverage TESTS='^ram_wrappers' COVERAGE_JOBS=2``), which gave the same figures as the earlier form of the report on the same data files. The whole regression has since been run with it once (Coverage results below).
 
 Coverage results
 ~~~~~~~~~~~~~~~~
 
-The release RTL has not been measured in one pass. We started ``make coverage COVERAGE_JOBS=2`` with toggle coverage on a host whose load average rose from 10 to 34 on 8 cores while synthesis, a layout and other testbench builds ran. In the 98 minutes it was given:
+The figures below come from one full run of ``make coverage COVERAGE_JOBS=2 SIM_BUILD_JOBS=2`` on the RTL of this tree, with toggle coverage on. It built all eleven testbenches of ``dv/tests.list`` instrumented, ran its 112 tests and merged their 112 data files into ``build/coverage/merged.dat``. Every test passed. The run took 1 hour 16 minutes (4,574 s of wall time and 8,696 s of CPU) on a host with a load average of about 10 on 8 cores, which two layout runs and other builds shared.
 
-* ``tb_cache`` (567 s to build), ``tb_frag`` (485 s) and ``tb_parser`` (2,319 s) were built and their 30 tests passed;
-* the instrumented ``tb_fce`` verilated in 12 minutes, but gcc had not finished its largest model file after a further 85 minutes, at about a third of a core, so no test of the top level ran in this build;
-* ``tb_search``, ``tb_tracker`` and the RAM and parser model benches were not built. We stopped their lane at the ``tb_search`` compile to leave the cores to the ``tb_fce`` build, and stopped that build when it could no longer finish in time.
+.. list-table::
+   :header-rows: 1
+   :widths: 50 25 25
 
-The six top-level tests written for the four cover points that the previous run left unhit (``fce_store_full``, ``fce_fill_slot``, ``fce_held_update``, ``fce_frag_merge_timeout``, ``fce_reset_access``, and ``fce_frag_miss_timeout`` again) were run under ``make coverage`` in a build folder of their own, from a ``tb_fce`` build without toggle coverage, and all six passed. The figures below come from ``--report-only --no-toggle`` with ``--merge`` of the two build folders. It merged these 36 data files and named the other 61 tests of ``dv/tests.list`` as not run, so the report fails. Toggle figures exist only for the units that the three unit benches instrument, and come from their 30 tests.
+   * - Testbench
+     - Build
+     - Longest test
+   * - ``tb_fce``
+     - 1,608 s
+     - ``fce_capacity_seed2``, 929 s
+   * - ``tb_parser``
+     - 641 s
+     - ``parser_unit_seed2``, 73 s
+   * - ``tb_frag`` (``-O0``)
+     - 422 s
+     - ``frag_random_seed1``, 39 s
+   * - ``tb_tracker``
+     - 361 s
+     - ``tracker_random_seed1``, 11 s
+   * - ``tb_cache``
+     - 259 s
+     - ``cache_random_seed1``, 19 s
+   * - ``tb_search``
+     - 105 s
+     - ``search_capacity_seed1``, 83 s
+   * - parser model, traffic and three RAM testbenches
+     - 5 to 59 s each
+     - ``parser_model``, 3 s
+
+Under coverage the three ``fce_capacity`` tests took 895 to 929 s each, ``fce_rule_update_hitless`` 304 s and ``fce_zipf_capacity`` 239 s (about 55 s in ``make test``), so the top level sets the length of the run.
+
+Every unit meets the target of 90% of lines and branches. The run still ends with a failure, because three cover properties were not hit (Cover point counts below).
 
 .. list-table::
    :header-rows: 1
@@ -939,94 +966,69 @@ The six top-level tests written for the four cover points that the previous run 
    * - parser
      - 100% (233 of 233)
      - 100% (121 of 121)
-     - 86.6% (19,409 of 22,418)
+     - 87.0% (19,497 of 22,418)
    * - hash
      - 100% (59 of 59)
-     - 98.0% (48 of 49)
-     - not measured
+     - 100% (49 of 49)
+     - 98.7% (367 of 372)
    * - flow cache
-     - 99.0% (204 of 206)
-     - 97.9% (235 of 240)
-     - 92.7% (8,969 of 9,676)
+     - 100% (206 of 206)
+     - 99.2% (238 of 240)
+     - 96.6% (9,308 of 9,640)
    * - miss tracker
      - 100% (93 of 93)
-     - 97.8% (87 of 89)
-     - not measured
+     - 100% (89 of 89)
+     - 99.8% (3,361 of 3,367)
    * - rule search
      - 100% (223 of 223)
-     - 98.5% (133 of 135)
-     - not measured
+     - 100% (135 of 135)
+     - 99.9% (4,744 of 4,747)
    * - update controller
-     - 85.6% (185 of 216)
-     - 85.1% (165 of 194)
-     - not measured
+     - 96.8% (209 of 216)
+     - 96.4% (187 of 194)
+     - 99.8% (1,079 of 1,081)
    * - fragment table
-     - 100% (194 of 194)
-     - 98.4% (254 of 258)
-     - 94.7% (5,188 of 5,477)
+     - 100% (201 of 201)
+     - 98.8% (257 of 260)
+     - 97.7% (4,960 of 5,076)
    * - registers
-     - 91.6% (87 of 95)
-     - 92.6% (75 of 81)
-     - not measured
+     - 100% (95 of 95)
+     - 100% (81 of 81)
+     - 98.6% (692 of 702)
    * - result arbiter
      - 100% (33 of 33)
      - 100% (32 of 32)
-     - 84.7% (637 of 752)
+     - 100% (644 of 644)
    * - top level
      - 100% (14 of 14)
      - no branches
-     - not measured
+     - 99.1% (1,185 of 1,196)
    * - RAM and reset wrappers
-     - 100% (29 of 29)
-     - 100% (14 of 14)
-     - 98.5% (389 of 395)
+     - 100% (33 of 33)
+     - 100% (22 of 22)
+     - 82.9% (5,381 of 6,492)
 
-The three constant functions excluded in ``dv/cover_unreachable.txt`` run only at elaboration: ``pick_macro`` in ``cal_sram_sp`` and ``cal_regfile``, and ``hash_taps`` in ``cal_search_hash``. Verilator leaves every signal wider than 256 bits out of toggle coverage, so the toggle figures say nothing about the header, key and parser result buses.
+The three constant functions excluded in ``dv/cover_unreachable.txt`` run only at elaboration: ``pick_macro`` in ``cal_sram_sp`` and ``cal_regfile``, and ``hash_taps`` in ``cal_search_hash``. No other exclusion was added. Verilator leaves every signal wider than 256 bits out of toggle coverage, so the toggle figures say nothing about the header, key and parser result buses.
 
-The update controller is under target at 85.6% of lines and 85.1% of branches. Its largest gaps are the relocation moves, the plan in ``cal_update_reloc`` (lines 194 to 204) and the action fix-up in ``cal_update_ctrl`` (lines 324 to 332 and 499 to 500), which only ``tb_search`` reaches. Neither ``tb_search`` nor the rule update and capacity tests of ``tb_fce`` ran. The top-level test ``relocate`` was added later to reach the moves from ``tb_fce``, and it has not yet been run, with or without coverage. The registers reach 91.6% and 92.6% from the six new tests alone, and the counter writes and the ID and port configuration reads that they miss belong to the ``counters_*`` tests. In the previous run, on the RTL before the last timing changes, every unit was at 96.4% or more of lines and branches with 87 tests.
+These lines and branches were not hit:
 
-The remaining uncovered lines and branches of the measured units are these:
+* ``cal_update_reloc`` lines 58 to 64, the seven arms of the ``case`` in the function ``read_schedule``, are all of the update controller's missed lines and branches. The arms do run. The function's entry counts 49, and the 51 plans with two moves (``update_two_moves``) use the level 3 nodes 6 to 13, whose free slots are recorded only from the reads of steps 3 to 6. Verilator does not count the arms of a ``case`` inside a function called from an ``always_comb``. We checked this on a small module outside the tree, built with the flags of ``make coverage``: each arm was taken 13 times, every arm counted 0 and the function counted 1. The lines are not excluded, because they run, so the unit's figures count them as missed.
+* ``cal_cache_maint`` line 212 and ``cal_cache_scrub`` line 133 in the flow cache, and ``cal_frag_table`` lines 214, 356 and 361, are the ``else`` arms at which the wait counters ``fill_wait_q``, ``wait_q``, ``sweep_wait_q``, ``wb_wait_q`` and ``release_wait_q`` saturate. A wait that reaches its force age (64 cycles in the flow cache, ``FRAG_FORCE_AGE`` of 6 in the fragment table) raises a forced slot, which serves it long before the counter reaches all ones (127 and 15). We have not proved this, so the arms are not excluded.
 
-* ``cal_flow_cache`` lines 456 and 457 decide a re-own at D. The cache unit testbench's tracker stand-in has no predecessors, so only the top level reaches it, and its tests that re-own (``zipf_order``, ``set_conflict``, ``coh_*``) did not run.
-* Five ``else`` arms are the saturation of wait counters: ``fill_wait_q`` in ``cal_cache_maint``, ``wait_q`` in ``cal_cache_scrub``, and ``sweep_wait_q``, ``wb_wait_q`` and ``release_wait_q`` in ``cal_frag_table``. A wait that reaches its force age raises a forced slot, which serves it long before the counter reaches all ones.
-* The other unhit branches (``cal_cache_scrub`` line 169, ``cal_flow_cache`` line 652, ``cal_frag_table`` line 482, one each in the hash, miss tracker and rule search) belong to top-level or unit tests that did not run in this one. In the previous run these units missed only the saturation arms. They are listed in ``build/coverage_merged/uncovered.txt``.
-
-The arms of the ``case`` in the function ``read_schedule`` of ``cal_update_reloc`` (lines 58 to 64) count 0 while the function's entry counts 6. The previous run showed the same with one and two moves covered, so we take it as a limit of Verilator's counting for a ``case`` inside a function. This has not been confirmed.
+The update controller's relocation paths, which the previous release's partial run missed, are now hit from both ``tb_search`` and ``tb_fce``. In the merged data 34,071 plans placed the rule directly, 336 after one move and 51 after two. At the top level, ``fce_relocate`` placed 5 inserts after one move and 5 after two, and the three ``fce_capacity`` tests 81 after one move, from their own data files. The re-own at D in ``cal_flow_cache`` (lines 456 and 457) is hit from the top level.
 
 Cover point counts
 ~~~~~~~~~~~~~~~~~~
 
-Every cover point and covergroup bin of the merged data is listed below with its count, as the report prints it. The four points that the previous run left unhit are now hit: ``command_table_full`` (3), ``forced_fill_slot`` (8), ``parked_series_timeout_in_tracker`` (7) and ``result_held_across_update`` (12). Every bin counted 0 belongs to a test that did not run in this measurement. The per-value bins belong to ``malformed``, ``profiles`` and the fragment tests named in the cover point list above, and every other missed point was hit in the previous run. Whether each per-value bin can be reached is therefore still not measured. No bin is listed as unreachable.
+The merged data holds 110 cover points: 46 cover properties and 64 covergroup bins. 107 are hit and no point is listed as unreachable. These three were not hit:
 
-The run of the six top-level tests (``make coverage COVERAGE_JOBS=3 TESTS=...``) took 2,715 seconds, builds included, on a host with a load average of 20 to 36. Their counts of the four points, and of the first access after reset, per test from its own data file:
+* ``cal_fce_frag_sva.frag_wb_blocked_c``, a result at the port while the fragment table refuses write-backs. ``frag_arb_wb_ready`` falls only when more than ``FRAG_WB_READY_COUNT`` (2) write-backs are queued, which needs the queue's pops to be blocked for several cycles while first-fragment results keep transferring. No test of ``tb_fce`` had a result offered while the ready was low. The arbiter's own point for a blocked write-back (``arb_wb_blocked_c``, 1,605) was hit only in ``tb_tracker``, whose fragment table stand-in drops the ready. A top-level test that reaches this point is still missing.
+* ``cal_frag_table_sva.frag_wb_forced_cover``, a write-back that waited ``FRAG_FORCE_AGE`` cycles and was granted within 8 more. The write-back wait counter rose in three cycles of the whole run, all in ``tb_frag``, and never reached the force age. A test is still missing.
+* ``cal_frag_table_sva.frag_wb_known_cover``, a write-back into an entry whose result is already known. A series takes one first fragment, and a second one is refused with ``FRAG_OVERLAP``, so we expect this point to be unreachable. We have not shown it, so it is not listed in ``dv/cover_unreachable.txt``.
 
-.. list-table::
-   :header-rows: 1
-   :widths: 40 40 20
+``frag_wb_drop_cover`` and ``frag_reserved_dead_cover`` in ``cal_frag_table_sva`` are the same property (``wb_pop && !wb_write``), so they always count the same (21).
 
-   * - Cover point
-     - Test
-     - Count
-   * - ``command_table_full``
-     - ``store_full``
-     - 3
-   * - ``forced_fill_slot``
-     - ``fill_slot``
-     - 8
-   * - ``parked_series_timeout_in_tracker``
-     - ``frag_miss_timeout``
-     - 3
-   * - ``parked_series_timeout_in_tracker``
-     - ``frag_merge_timeout``
-     - 4
-   * - ``result_held_across_update``
-     - ``held_update``
-     - 12
-   * - ``apb_first_cycle_after_reset``
-     - ``reset_access``
-     - 8
-
-``frag_miss_timeout`` now passes and reaches corner case 4 on its own. In ``reset_access`` the eight writes posted during reset complete in the first cycle after the synchronized reset ends. The two ``STATUS`` reads complete one cycle later, in their second access cycle as every read does, and so do the two ``RULE_CMD`` writes, which the init sweep answers with ``BUSY`` after one wait cycle.
+Every cover point and covergroup bin of the merged data is listed below with its count, as the report prints it.
 
 .. list-table::
    :header-rows: 1
@@ -1035,221 +1037,225 @@ The run of the six top-level tests (``make coverage COVERAGE_JOBS=3 TESTS=...``)
    * - Cover point or bin
      - Count
    * - ``cal_fce_cover.apb_error``
-     - 52
+     - 1,374
    * - ``cal_fce_cover.apb_first_cycle_after_reset``
      - 8
    * - ``cal_fce_cover.apb_wait_state``
-     - 105,330
+     - 2,689,287
    * - ``cal_fce_cover.command_busy_init``
-     - 2
+     - 5
    * - ``cal_fce_cover.command_busy_update``
-     - 0
+     - 703
    * - ``cal_fce_cover.command_table_full``
      - 3
    * - ``cal_fce_cover.deleted_index_reused_in_scrub``
-     - 0
+     - 593
    * - ``cal_fce_cover.eviction``
-     - 0
+     - 57,874
    * - ``cal_fce_cover.forced_fill_slot``
      - 8
    * - ``cal_fce_cover.forced_fragment_slot``
-     - 0
+     - 131
    * - ``cal_fce_cover.forced_install_slot``
-     - 127
+     - 13,791
    * - ``cal_fce_cover.fragment_timeout_at_port``
-     - 14
+     - 720
    * - ``cal_fce_cover.header_stalled``
-     - 5,022
+     - 228,496
    * - ``cal_fce_cover.merge``
-     - 256
+     - 523,048
    * - ``cal_fce_cover.merge_pool_full``
-     - 0
+     - 90,113
    * - ``cal_fce_cover.parked_series_timeout_in_tracker``
-     - 7
+     - 9
    * - ``cal_fce_cover.reset_in_traffic``
-     - 7
+     - 21
    * - ``cal_fce_cover.reset_in_update``
-     - 4
+     - 15
    * - ``cal_fce_cover.reset_with_result_held``
-     - 4
+     - 18
    * - ``cal_fce_cover.result_held_across_update``
      - 12
    * - ``cal_fce_cover.result_stalled``
-     - 11,970
+     - 148,785
    * - ``cal_fce_cover.rss_shadow_write_refused``
-     - 0
+     - 133
    * - ``cal_fce_cover.set_all_ways_pending``
-     - 0
+     - 4,586
    * - ``cal_fce_cover.stale_fill_dropped_delete``
-     - 0
+     - 237
    * - ``cal_fce_cover.stale_fill_dropped_insert``
-     - 0
+     - 23
    * - ``cal_fce_cover.tracker_full``
-     - 6,353
+     - 73,436
    * - ``cal_fce_frag_sva.frag_bypass_c``
-     - 18
+     - 9,667
    * - ``cal_fce_frag_sva.frag_tag_c``
-     - 11
+     - 5,633
    * - ``cal_fce_frag_sva.frag_wb_blocked_c``
-     - 0
+     - 0, not hit
    * - ``cal_fce_sva.apb_error_c``
-     - 52
+     - 1,374
    * - ``cal_fce_sva.apb_wait_c``
-     - 105,330
+     - 2,689,287
    * - ``cal_fce_sva.hdr_stall_c``
-     - 5,022
+     - 228,496
    * - ``cal_fce_sva.res_stall_c``
-     - 11,970
+     - 148,785
    * - ``cal_frag_park_sva.park_pick_cover``
-     - 1,312
+     - 3,228
    * - ``cal_frag_table_sva.frag_hold_follows_pipe``
-     - 433
+     - 74
+   * - ``cal_frag_table_sva.frag_reserved_dead_cover``
+     - 21
    * - ``cal_frag_table_sva.frag_state_forward_cover``
-     - 3,207
+     - 10,759
    * - ``cal_frag_table_sva.frag_wb_drop_cover``
-     - 5
+     - 21
    * - ``cal_frag_table_sva.frag_wb_forced_cover``
-     - 0
+     - 0, not hit
+   * - ``cal_frag_table_sva.frag_wb_known_cover``
+     - 0, not hit
    * - ``cal_result_arb_sva.arb_release_taken_c``
-     - 18
+     - 8,304
    * - ``cal_result_arb_sva.arb_wb_blocked_c``
-     - 0
+     - 1,605
    * - ``cal_result_arb_sva.arb_wb_c``
-     - 11
+     - 11,822
    * - ``cal_update_ctrl_sva.update_direct_insert``
-     - 618
+     - 34,071
    * - ``cal_update_ctrl_sva.update_one_move``
-     - 0
+     - 336
    * - ``cal_update_ctrl_sva.update_two_moves``
-     - 0
+     - 51
    * - ``exception_cg.code.value[0]``
-     - 8,015
+     - 1,276,764
    * - ``exception_cg.code.value[10]``
-     - 14
+     - 720
    * - ``exception_cg.code.value[1]``
-     - 2
+     - 3,685
    * - ``exception_cg.code.value[2]``
-     - 0
+     - 262
    * - ``exception_cg.code.value[3]``
-     - 0
+     - 233
    * - ``exception_cg.code.value[4]``
-     - 0
+     - 102
    * - ``exception_cg.code.value[5]``
-     - 0
+     - 75
    * - ``exception_cg.code.value[6]``
-     - 0
+     - 397
    * - ``exception_cg.code.value[7]``
-     - 0
+     - 2
    * - ``exception_cg.code.value[8]``
-     - 0
+     - 5
    * - ``exception_cg.code.value[9]``
-     - 0
+     - 2
    * - ``frame_cg.ipv6.set``
-     - 4,154
+     - 280,756
    * - ``frame_cg.non_ip.set``
-     - 0
+     - 873
    * - ``frame_cg.nvgre.set``
-     - 0
+     - 2,892
    * - ``frame_cg.profile.auto_0``
-     - 12,331
+     - 1,490,608
    * - ``frame_cg.profile.auto_1``
-     - 0
+     - 3,197
    * - ``frame_cg.profile.auto_2``
-     - 300
+     - 4,872
    * - ``frame_cg.profile.auto_3``
-     - 0
+     - 2,505
    * - ``frame_cg.profile_ipv6.auto_0_x_set``
-     - 4,060
+     - 276,410
    * - ``frame_cg.profile_ipv6.auto_1_x_set``
-     - 0
+     - 1,410
    * - ``frame_cg.profile_ipv6.auto_2_x_set``
-     - 94
+     - 1,955
    * - ``frame_cg.profile_ipv6.auto_3_x_set``
-     - 0
+     - 981
    * - ``frame_cg.profile_non_ip.auto_0_x_set``
-     - 0
+     - 211
    * - ``frame_cg.profile_non_ip.auto_1_x_set``
-     - 0
+     - 263
    * - ``frame_cg.profile_non_ip.auto_2_x_set``
-     - 0
+     - 275
    * - ``frame_cg.profile_non_ip.auto_3_x_set``
-     - 0
+     - 124
    * - ``frame_cg.profile_nvgre.auto_0_x_set``
-     - 0
+     - 984
    * - ``frame_cg.profile_nvgre.auto_1_x_set``
-     - 0
+     - 605
    * - ``frame_cg.profile_nvgre.auto_2_x_set``
-     - 0
+     - 921
    * - ``frame_cg.profile_nvgre.auto_3_x_set``
-     - 0
+     - 382
    * - ``frame_cg.profile_vxlan.auto_0_x_set``
-     - 0
+     - 751
    * - ``frame_cg.profile_vxlan.auto_1_x_set``
-     - 0
+     - 605
    * - ``frame_cg.profile_vxlan.auto_2_x_set``
-     - 0
+     - 1,023
    * - ``frame_cg.profile_vxlan.auto_3_x_set``
-     - 0
+     - 452
    * - ``frame_cg.vxlan.set``
-     - 0
+     - 2,831
    * - ``profile_rss_cg.inner.set``
-     - 165
+     - 4,711
    * - ``profile_rss_cg.ipv4.set``
-     - 8,208
+     - 1,279,739
    * - ``profile_rss_cg.ipv6.set``
-     - 8,208
+     - 1,279,295
    * - ``profile_rss_cg.profile.auto_0``
-     - 8,043
+     - 1,276,223
    * - ``profile_rss_cg.profile.auto_1``
-     - 0
+     - 2,001
    * - ``profile_rss_cg.profile.auto_2``
-     - 165
+     - 3,074
    * - ``profile_rss_cg.profile.auto_3``
-     - 0
+     - 1,201
    * - ``profile_rss_cg.profile_inner.auto_0_x_set``
-     - 0
+     - 1,051
    * - ``profile_rss_cg.profile_inner.auto_1_x_set``
-     - 0
+     - 1,528
    * - ``profile_rss_cg.profile_inner.auto_2_x_set``
-     - 165
+     - 1,689
    * - ``profile_rss_cg.profile_inner.auto_3_x_set``
-     - 0
+     - 443
    * - ``profile_rss_cg.profile_ipv4.auto_0_x_set``
-     - 8,043
+     - 1,275,918
    * - ``profile_rss_cg.profile_ipv4.auto_1_x_set``
-     - 0
+     - 870
    * - ``profile_rss_cg.profile_ipv4.auto_2_x_set``
-     - 165
+     - 2,611
    * - ``profile_rss_cg.profile_ipv4.auto_3_x_set``
-     - 0
+     - 340
    * - ``profile_rss_cg.profile_ipv6.auto_0_x_set``
-     - 8,043
+     - 1,275,960
    * - ``profile_rss_cg.profile_ipv6.auto_1_x_set``
-     - 0
+     - 1,783
    * - ``profile_rss_cg.profile_ipv6.auto_2_x_set``
-     - 165
+     - 1,063
    * - ``profile_rss_cg.profile_ipv6.auto_3_x_set``
-     - 0
+     - 489
    * - ``profile_rss_cg.profile_tcp_4tuple.auto_0_x_set``
-     - 8,043
+     - 1,275,189
    * - ``profile_rss_cg.profile_tcp_4tuple.auto_1_x_set``
-     - 0
+     - 1,791
    * - ``profile_rss_cg.profile_tcp_4tuple.auto_2_x_set``
-     - 165
+     - 2,530
    * - ``profile_rss_cg.profile_tcp_4tuple.auto_3_x_set``
-     - 0
+     - 473
    * - ``profile_rss_cg.profile_udp_4tuple.auto_0_x_set``
-     - 8,043
+     - 1,275,913
    * - ``profile_rss_cg.profile_udp_4tuple.auto_1_x_set``
-     - 0
+     - 889
    * - ``profile_rss_cg.profile_udp_4tuple.auto_2_x_set``
-     - 0
+     - 916
    * - ``profile_rss_cg.profile_udp_4tuple.auto_3_x_set``
-     - 0
+     - 451
    * - ``profile_rss_cg.tcp_4tuple.set``
-     - 8,208
+     - 1,279,983
    * - ``profile_rss_cg.udp_4tuple.set``
-     - 8,043
+     - 1,278,169
 
 Gate-level simulation
 ---------------------
