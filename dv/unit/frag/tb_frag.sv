@@ -1560,6 +1560,32 @@ module tb_frag;
     if (count_exception(EXC_FRAG_OVERLAP) != rounds) fail("back-to-back copy not refused");
   endtask
 
+  // A write-back that meets a run of coded first fragments, each of which writes the result
+  // RAM at D, waits for its forced slot
+  task automatic test_wb_forced();
+    int longest_wait;
+    longint held_before;
+    series_setup(1700, 40, -1);
+    add_piece(1700, 1'b1, 1'b1, 0, 64);
+    run_until_decided(4);
+    for (int index = 0; index < 16; index++) begin
+      series_setup(1701 + index, index, 0);
+      add_coded(1701 + index, 1'b1, 0, 64, EXC_BAD_IP);
+    end
+    repeat (2) step();
+    release_withheld();
+    held_before = hold_cycles;
+    longest_wait = 0;
+    for (int cycle_index = 0; cycle_index < 40; cycle_index++) begin
+      step();
+      if (int'(dut.wb_wait_q) > longest_wait) longest_wait = int'(dut.wb_wait_q);
+    end
+    run_until_drained(0);
+    $display("MEASURE frag_wb_longest_wait=%0d", longest_wait);
+    if (longest_wait < int'(FRAG_FORCE_AGE)) fail("write-back did not wait for its forced slot");
+    if (hold_cycles == held_before) fail("the forced slot did not hold the pipeline");
+  endtask
+
   // Many one-unit pieces in random order, so some series run out of ranges
   task automatic test_ranges(int series_count);
     for (int index = 0; index < series_count; index++) begin
@@ -1724,6 +1750,7 @@ module tb_frag;
       "coded_first": test_coded_first();
       "last_short": test_last_short();
       "same_cycle": test_same_cycle(4);
+      "wb_forced": test_wb_forced();
       default:    fail($sformatf("unknown test %s", test_name));
     endcase
     idle(int'(timeout_cycles()) + SweepBound);
