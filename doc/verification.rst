@@ -920,7 +920,7 @@ We first checked this form of the report on the four RAM wrapper tests alone (``
 Coverage results
 ~~~~~~~~~~~~~~~~
 
-The figures below come from one full run of ``make coverage COVERAGE_JOBS=2 SIM_BUILD_JOBS=2`` on the RTL of this tree, with toggle coverage on. It built all eleven testbenches of ``dv/tests.list`` instrumented, ran its 112 tests and merged their 112 data files into ``build/coverage/merged.dat``. Every test passed. The run took 1 hour 16 minutes (4,574 s of wall time and 8,696 s of CPU) on a host with a load average of about 10 on 8 cores, which two layout runs and other builds shared.
+The figures below come from one full run of ``make coverage COVERAGE_JOBS=2 SIM_BUILD_JOBS=2`` on the RTL of this tree, with toggle coverage on. It built all eleven testbenches of ``dv/tests.list`` instrumented, ran the 112 tests that it then listed and merged their 112 data files into ``build/coverage/merged.dat``. Every test passed. The run took 1 hour 16 minutes (4,574 s of wall time and 8,696 s of CPU) on a host with a load average of about 10 on 8 cores, which two layout runs and other builds shared.
 
 .. list-table::
    :header-rows: 1
@@ -1012,7 +1012,7 @@ The three constant functions excluded in ``dv/cover_unreachable.txt`` run only a
 
 These lines and branches were not hit:
 
-* ``cal_update_reloc`` lines 58 to 64, the seven arms of the ``case`` in the function ``read_schedule``, are all of the update controller's missed lines and branches. The arms do run. The function's entry counts 49, and the 51 plans with two moves (``update_two_moves``) use the level 3 nodes 6 to 13, whose free slots are recorded only from the reads of steps 3 to 6. Verilator does not count the arms of a ``case`` inside a function called from an ``always_comb``. We checked this on a small module outside the tree, built with the flags of ``make coverage``: each arm was taken 13 times, every arm counted 0 and the function counted 1. The lines are not excluded, because they run, so the unit's figures count them as missed.
+* ``cal_update_reloc`` lines 58 to 64, the seven arms of the ``case`` in the function ``read_schedule``, are all of the update controller's missed lines and branches. The arms do run. The function's entry counts 49, and the 51 plans with two moves (``update_two_moves``) use the level 3 nodes 6 to 13, whose free slots are recorded only from the reads of steps 3 to 6. Verilator does not count the arms of a ``case`` inside a function called from an ``always_comb``. We checked this on a small module outside the tree, built with the flags of ``make coverage``: each arm was taken 13 times, every arm counted 0 and the function counted 1, also with Verilator's table optimization off (``-fno-table``). The lines are not excluded, because they run, so the unit's figures count them as missed.
 * ``cal_cache_maint`` line 212 and ``cal_cache_scrub`` line 133 in the flow cache, and ``cal_frag_table`` lines 214, 356 and 361, are the ``else`` arms at which the wait counters ``fill_wait_q``, ``wait_q``, ``sweep_wait_q``, ``wb_wait_q`` and ``release_wait_q`` saturate. A wait that reaches its force age (64 cycles in the flow cache, ``FRAG_FORCE_AGE`` of 6 in the fragment table) raises a forced slot, which serves it long before the counter reaches all ones (127 and 15). We have not proved this, so the arms are not excluded.
 
 The update controller's relocation paths, which the previous release's partial run missed, are now hit from both ``tb_search`` and ``tb_fce``. In the merged data 34,071 plans placed the rule directly, 336 after one move and 51 after two. At the top level, ``fce_relocate`` placed 5 inserts after one move and 5 after two, and the three ``fce_capacity`` tests 81 after one move, from their own data files. The re-own at D in ``cal_flow_cache`` (lines 456 and 457) is hit from the top level.
@@ -1023,7 +1023,7 @@ Cover point counts
 The merged data holds 110 cover points: 46 cover properties and 64 covergroup bins. 107 are hit and no point is listed as unreachable. These three were not hit:
 
 * ``cal_fce_frag_sva.frag_wb_blocked_c``, a result at the port while the fragment table refuses write-backs. ``frag_arb_wb_ready`` falls only when more than ``FRAG_WB_READY_COUNT`` (2) write-backs are queued, which needs the queue's pops to be blocked for several cycles while first-fragment results keep transferring. No test of ``tb_fce`` had a result offered while the ready was low. The arbiter's own point for a blocked write-back (``arb_wb_blocked_c``, 1,605) was hit only in ``tb_tracker``, whose fragment table stand-in drops the ready. A top-level test that reaches this point is still missing.
-* ``cal_frag_table_sva.frag_wb_forced_cover``, a write-back that waited ``FRAG_FORCE_AGE`` cycles and was granted within 8 more. The write-back wait counter rose in three cycles of the whole run, all in ``tb_frag``, and never reached the force age. A test is still missing.
+* ``cal_frag_table_sva.frag_wb_forced_cover``, a write-back that waited ``FRAG_FORCE_AGE`` cycles and was granted within 8 more. The write-back wait counter rose in three cycles of the whole run, all in ``tb_frag``, and never reached the force age. The unit test ``frag_wb_forced`` was added after the run for this point. It withholds the write-back of one series until a run of 16 coded first fragments of other series reaches D, each of which writes the result RAM, and fails unless the write-back waits at least ``FRAG_FORCE_AGE`` cycles and the hold request stalls the pipeline. It passes in ``make test TESTS='^frag_wb_forced$'``, where the longest wait was 9 cycles, and the model checks every result as in the other unit tests. Its coverage has not been measured.
 * ``cal_frag_table_sva.frag_wb_known_cover``, a write-back into an entry whose result is already known. A series takes one first fragment, and a second one is refused with ``FRAG_OVERLAP``, so we expect this point to be unreachable. We have not shown it, so it is not listed in ``dv/cover_unreachable.txt``.
 
 ``frag_wb_drop_cover`` and ``frag_reserved_dead_cover`` in ``cal_frag_table_sva`` are the same property (``wb_pop && !wb_write``), so they always count the same (21).
