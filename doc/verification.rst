@@ -1023,7 +1023,7 @@ Cover point counts
 The merged data holds 110 cover points: 46 cover properties and 64 covergroup bins. 107 are hit and no point is listed as unreachable. These three were not hit:
 
 * ``cal_fce_frag_sva.frag_wb_blocked_c``, a result at the port while the fragment table refuses write-backs. ``frag_arb_wb_ready`` falls only when more than ``FRAG_WB_READY_COUNT`` (2) write-backs are queued, which needs the queue's pops to be blocked for several cycles while first-fragment results keep transferring. No test of ``tb_fce`` had a result offered while the ready was low. The arbiter's own point for a blocked write-back (``arb_wb_blocked_c``, 1,605) was hit only in ``tb_tracker``, whose fragment table stand-in drops the ready. A top-level test that reaches this point is still missing.
-* ``cal_frag_table_sva.frag_wb_forced_cover``, a write-back that waited ``FRAG_FORCE_AGE`` cycles and was granted within 8 more. The write-back wait counter rose in three cycles of the whole run, all in ``tb_frag``, and never reached the force age. The unit test ``frag_wb_forced`` was added after the run for this point. It withholds the write-back of one series until a run of 16 coded first fragments of other series reaches D, each of which writes the result RAM, and fails unless the write-back waits at least ``FRAG_FORCE_AGE`` cycles and the hold request stalls the pipeline. It passes in ``make test TESTS='^frag_wb_forced$'``, where the longest wait was 9 cycles, and the model checks every result as in the other unit tests. Its coverage has not been measured.
+* ``cal_frag_table_sva.frag_wb_forced_cover``, a write-back that waited ``FRAG_FORCE_AGE`` cycles and was granted within 8 more. The write-back wait counter rose in three cycles of the whole run, all in ``tb_frag``, and never reached the force age. The unit test ``frag_wb_forced`` was added after the run for this point. It withholds the write-back of one series until a run of 16 coded first fragments of other series reaches D, each of which writes the result RAM, and fails unless the write-back waits at least ``FRAG_FORCE_AGE`` cycles and the hold request stalls the pipeline. It passes in ``make test TESTS='^frag_wb_forced$'``, where the longest wait was 9 cycles, and the model checks every result as in the other unit tests. ``make coverage COVERAGE_JOBS=2 TESTS='^frag_wb_forced$' COVERAGE_FLAGS='--work build/coverage_frag --merge build/coverage'`` then rebuilt ``tb_frag`` alone, ran this test and merged it with the 112 data files of the full run. ``frag_wb_forced_cover`` counts 1 in that merged report, every unit figure above is unchanged, and 108 of the 110 points are hit. The run still fails on the other two points.
 * ``cal_frag_table_sva.frag_wb_known_cover``, a write-back into an entry whose result is already known. A series takes one first fragment, and a second one is refused with ``FRAG_OVERLAP``, so we expect this point to be unreachable. We have not shown it, so it is not listed in ``dv/cover_unreachable.txt``.
 
 ``frag_wb_drop_cover`` and ``frag_reserved_dead_cover`` in ``cal_frag_table_sva`` are the same property (``wb_pop && !wb_write``), so they always count the same (21).

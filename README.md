@@ -137,7 +137,7 @@ Every figure below names the target that measured it. The test, formal and mutan
 | Mutation table, all 30 rows, every unit in CI (deliberate test bugs in copies) | every row killed or listed | 29 killed, M25 survives and is proved equivalent by eqy | ``make mutants-check`` |
 | Line and branch coverage per unit, one full run of the 112 tests then listed | 90% of each in every unit | met in every unit, lowest the update controller at 96.8% of lines and 96.4% of branches, then the flow cache (99.2% of branches) and the fragment table (98.8%), every other unit 100% | ``make coverage`` |
 | Toggle coverage per unit, same run | none | parser 87.0%, hash 98.7%, flow cache 96.6%, miss tracker 99.8%, rule search 99.9%, update controller 99.8%, fragment table 97.7%, registers 98.6%, result arbiter 100%, top level 99.1%, RAM and reset wrappers 82.9% | ``make coverage`` |
-| Functional cover points, same run | every point hit or listed | 107 of 110 hit, missed, ``frag_wb_blocked_c``, ``frag_wb_forced_cover`` and ``frag_wb_known_cover`` not hit and listed in ``doc/verification.rst`` | ``make coverage`` |
+| Functional cover points, same run | every point hit or listed | 107 of 110 hit in the full run, 108 with ``frag_wb_forced`` merged in from a rerun of ``tb_frag``, missed, ``frag_wb_blocked_c`` and ``frag_wb_known_cover`` not hit and listed in ``doc/verification.rst`` | ``make coverage`` |
 | Coherence models | no error | both pass (3.76 million and 1.21 million states) | ``make model`` |
 
 ``make synth`` was run on the RTL of this release, the fragment entry reservation included, and meets both targets. Setup is timed with OpenSTA at the slow corner before placement, on data pins only, with the port budgets of ``syn/constraint.sdc``.
@@ -247,7 +247,7 @@ Each line is a missed target, a failing test, an unbuilt feature or a known weak
 - ``doc/interface.rst`` does not say whether a non-empty range that contains a held empty range overlaps it (both models say it does), nor whether an expired series that the sweep has not yet freed still fills a way for another key's set-full check. The top-level tests avoid both cases.
 - ``tb_tracker`` checks each fragment tag against one made from the packet handle. The tag is now the 8-bit entry index, so handles alias and that check is weaker than before.
 - The sweep-bound assertion of ``tb_frag`` has one cycle of margin, because the unit testbench applies the hold request one cycle later than the engine does.
-- ``make coverage COVERAGE_JOBS=2`` was run once in full on this release, with all 112 tests of ``dv/tests.list`` at the time passing, and took 1 hour 16 minutes on the shared host, against the half hour that CI aims at. It fails on three cover points of the fragment write-back path that no test hits: a result offered while the fragment table refuses write-backs (``frag_wb_blocked_c``), a write-back that waits ``FRAG_FORCE_AGE`` cycles (``frag_wb_forced_cover``), and a write-back into an entry whose result is already known (``frag_wb_known_cover``), which we expect to be unreachable but have not shown. ``frag_wb_forced``, a unit test added after the run, makes a write-back wait past ``FRAG_FORCE_AGE`` and passes in ``make test``, but its coverage is not yet measured. The first point still needs a top-level test.
+- ``make coverage COVERAGE_JOBS=2`` was run once in full on this release, with all 112 tests of ``dv/tests.list`` at the time passing, and took 1 hour 16 minutes on the shared host, against the half hour that CI aims at. It fails on three cover points of the fragment write-back path that no test hits: a result offered while the fragment table refuses write-backs (``frag_wb_blocked_c``), a write-back that waits ``FRAG_FORCE_AGE`` cycles (``frag_wb_forced_cover``), and a write-back into an entry whose result is already known (``frag_wb_known_cover``), which we expect to be unreachable but have not shown. ``frag_wb_forced``, a unit test added after the run, makes a write-back wait past ``FRAG_FORCE_AGE`` and hits ``frag_wb_forced_cover`` in a rerun of ``tb_frag`` merged with the full run, which leaves two points unhit. The first point still needs a top-level test.
 - Verilator counts 0 for the arms of the ``case`` in ``read_schedule`` of ``cal_update_reloc`` although they run, which costs the update controller 7 lines and 7 branches. Five ``else`` arms that saturate wait counters in the flow cache and the fragment table are not hit, and are not excluded because their reach is not proved.
 - ``make formal`` proves the merge pool on slots 0 to 7 only (the proof over all 64 slots timed out after 600 s), the miss tracker to depth 8 only, and the fragment write-back owner at 2 of the 64 fragment sets to depth 9 only. The unbounded owner proof (``frag_table.sby`` task ``sets2``, PDR) is not decided after 600 s and is not part of the target.
 - The hash and register rows of the mutation table (M05, M06, M28 to M30) joined CI after ``make mutants MUTANT_UNITS="hash registers"`` killed all five, on the testbench before its build was split. ``make mutants-check MUTANT_UNITS="hash registers" MUTANT_JOBS=1 MUTANT_BUILD_JOBS=2`` killed them again on the split build in 5 minutes 38 seconds. Rows M07 to M11 and M15 to M22 were recorded before the last flow cache, rule search and update controller changes, and CI runs them again on every landing. M23 and M27 left the table because the fragment table lines they changed are gone, and M31 and M32 were drawn in their place. The table was first committed after its runs had started, although it was drawn before them.
