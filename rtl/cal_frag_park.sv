@@ -1,4 +1,4 @@
-// Park pool of the fragment table: per-series lists, release in order and the release port.
+// Park pool of the fragment table: two slot banks, release in order and the release port.
 module cal_frag_park
   import cal_pkg::*;
   import cal_frag_pkg::*;
@@ -53,29 +53,49 @@ module cal_frag_park
     logic [FRAG_SLOT_WIDTH-1:0] slot;
   } release_t;
 
-  cal_frag_slot_t [FRAG_PARK_SLOTS-1:0] slot_q;
-  logic [FRAG_PARK_SLOTS-1:0][FRAG_SLOT_WIDTH-1:0] next_q;
-  logic [FRAG_PARK_SLOTS-1:0][FRAG_INDEX_WIDTH-1:0] entry_q;
-  logic [FRAG_PARK_SLOTS-1:0][HANDLE_WIDTH-1:0] handle_q;
+  logic [FRAG_ENTRIES-1:0] known;
+  logic [FRAG_PARK_BANKS-1:0][FRAG_WAYS-1:0] bank_set_parked;
+  cal_frag_bank_slot_t [FRAG_PARK_BANKS-1:0] bank_free;
+  cal_frag_bank_slot_t [FRAG_PARK_BANKS-1:0] bank_tail;
+  logic [FRAG_PARK_BANKS-1:0] bank_tail_picked;
+  logic [FRAG_PARK_BANKS-1:0][FRAG_SLOT_WIDTH-1:0] search_start;
+  cal_frag_bank_search_t [FRAG_PARK_BANKS-1:0] bank_candidate;
+  logic [FRAG_PARK_BANKS-1:0] bank_candidate_dead;
+  logic [FRAG_PARK_BANKS-1:0] bank_candidate_has_next;
+  logic [FRAG_PARK_BANKS-1:0][FRAG_SLOT_WIDTH-1:0] bank_candidate_next;
+  logic [FRAG_PARK_BANKS-1:0][HANDLE_WIDTH-1:0] bank_candidate_handle;
+  logic [FRAG_PARK_BANKS-1:0][FRAG_INDEX_WIDTH-1:0] bank_candidate_entry;
+  cal_frag_bank_search_t [FRAG_PARK_BANKS-1:0] bank_dead;
+  logic [FRAG_PARK_BANKS-1:0] bank_dead_has_next;
+  logic [FRAG_PARK_BANKS-1:0][FRAG_SLOT_WIDTH-1:0] bank_dead_next;
+  logic [FRAG_PARK_BANKS-1:0][HANDLE_WIDTH-1:0] bank_dead_handle;
+  logic [FRAG_PARK_BANKS-1:0] bank_live;
+  cal_frag_bank_slot_t [FRAG_PARK_BANKS-1:0] park_bank_write;
+  cal_frag_bank_slot_t [FRAG_PARK_BANKS-1:0] park_bank_link;
+  cal_frag_bank_slot_t [FRAG_PARK_BANKS-1:0] park_bank_pick;
+  cal_frag_bank_slot_t [FRAG_PARK_BANKS-1:0] park_bank_promote;
+  cal_frag_bank_slot_t [FRAG_PARK_BANKS-1:0] park_bank_fire;
+  logic [FRAG_PARK_BANKS-1:0] bank_fire_dead;
+  logic [FRAG_PARK_BANKS-1:0] bank_fire_has_next;
+  logic [FRAG_PARK_BANKS-1:0][FRAG_INDEX_WIDTH-1:0] bank_fire_entry;
+  logic [FRAG_PARK_BANKS-1:0] bank_query_parked;
   logic [FRAG_SLOT_COUNT_WIDTH-1:0] used_q;
-  logic [FRAG_PARK_SLOTS-1:0] slot_live;
-  logic [FRAG_PARK_SLOTS-1:0] slot_tail;
-  logic [FRAG_PARK_SLOTS-1:0] candidate;
   logic any_candidate;
   logic any_dead;
   logic any_live;
+  logic next_candidate_found;
+  logic next_dead_found;
+  logic [FRAG_BANK_WIDTH-1:0] lowest_candidate_bank;
+  logic [FRAG_BANK_WIDTH-1:0] next_candidate_bank;
+  logic [FRAG_BANK_WIDTH-1:0] lowest_dead_bank;
+  logic [FRAG_BANK_WIDTH-1:0] next_dead_bank;
+  logic [FRAG_BANK_WIDTH-1:0] candidate_bank;
+  logic [FRAG_BANK_WIDTH-1:0] dead_bank;
   logic [FRAG_SLOT_WIDTH-1:0] candidate_slot;
   logic [FRAG_SLOT_WIDTH-1:0] dead_slot;
   logic [FRAG_SLOT_WIDTH-1:0] pick_start_q;  // first slot of the search, after the last pick
-  logic [FRAG_PARK_SLOTS-1:0] above_start;
-  logic [FRAG_PARK_SLOTS-1:0] candidate_live;
-  logic [FRAG_PARK_SLOTS-1:0] candidate_dead;
-  logic [FRAG_SLOT_WIDTH-1:0] lowest_candidate;
-  logic [FRAG_SLOT_WIDTH-1:0] next_candidate;
-  logic next_candidate_found;
-  logic [FRAG_SLOT_WIDTH-1:0] lowest_dead;
-  logic [FRAG_SLOT_WIDTH-1:0] next_dead;
-  logic next_dead_found;
+  logic [FRAG_BANK_WIDTH-1:0] start_bank;
+  logic candidate_dead;
   logic candidate_reads;
   logic pick_dead;
   logic pick_has_next;
@@ -83,7 +103,9 @@ module cal_frag_park
   logic [HANDLE_WIDTH-1:0] pick_handle;
   logic tail_found;
   logic [FRAG_SLOT_WIDTH-1:0] tail_slot;
+  logic tail_picked;
   logic [FRAG_SLOT_WIDTH-1:0] free_slot;
+  logic write_head;
   logic pick;
   logic [FRAG_SLOT_WIDTH-1:0] pick_slot;
   logic out_space;
@@ -96,96 +118,154 @@ module cal_frag_park
   logic [1:0] out_count_q;
   logic out_fire;
   logic [FRAG_SLOT_WIDTH-1:0] fire_slot;
-  logic [FRAG_PARK_SLOTS-1:0] timeout_hit;
+  logic [FRAG_BANK_WIDTH-1:0] fire_bank;
+  logic fire_dead;
+  logic fire_has_next;
+
+  // BANKS
+  // A table of fewer sets leaves the high bits of every parked entry zero, so the known bits
+  // are repeated over the full index range that a bank looks up.
+  always_comb begin
+    for (int unsigned entry = 0; entry < FRAG_ENTRIES; entry++) begin
+      known[entry] = table_result_known[IndexWidth'(entry)];
+    end
+  end
+
+  // The search start of a bank is in its own slots, or FRAG_BANK_SLOTS when the start lies
+  // in a higher bank.
+  assign start_bank = pick_start_q[FRAG_SLOT_WIDTH-1:FRAG_BANK_SLOT_WIDTH];
+
+  always_comb begin
+    for (int unsigned bank = 0; bank < FRAG_PARK_BANKS; bank++) begin
+      if (start_bank > FRAG_BANK_WIDTH'(bank)) begin
+        search_start[bank] = FRAG_SLOT_WIDTH'(FRAG_BANK_SLOTS);
+      end else if (start_bank == FRAG_BANK_WIDTH'(bank)) begin
+        search_start[bank] = FRAG_SLOT_WIDTH'(pick_start_q[FRAG_BANK_SLOT_WIDTH-1:0]);
+      end else begin
+        search_start[bank] = '0;
+      end
+    end
+  end
+
+  for (genvar bank = 0; bank < FRAG_PARK_BANKS; bank++) begin : g_bank
+    cal_frag_park_bank u_bank (
+        .clk                    (clk),
+        .rst_n                  (rst_n),
+        .decide_set_d           (decide_set_d),
+        .bank_set_parked        (bank_set_parked[bank]),
+        .bank_free              (bank_free[bank]),
+        .bank_tail              (bank_tail[bank]),
+        .bank_tail_picked       (bank_tail_picked[bank]),
+        .decide_park_entry_d    (decide_park_entry_d),
+        .decide_park_handle_d   (decide_park_handle_d),
+        .decide_timeout_d       (decide_timeout_d),
+        .decide_timeout_ways_d  (decide_timeout_ways_d),
+        .sweep_timeout          (sweep_timeout),
+        .sweep_timeout_set      (sweep_timeout_set),
+        .sweep_timeout_ways     (sweep_timeout_ways),
+        .flush                  (flush),
+        .table_result_known     (known),
+        .park_search_start      (search_start[bank]),
+        .bank_candidate         (bank_candidate[bank]),
+        .bank_candidate_dead    (bank_candidate_dead[bank]),
+        .bank_candidate_has_next(bank_candidate_has_next[bank]),
+        .bank_candidate_next    (bank_candidate_next[bank]),
+        .bank_candidate_handle  (bank_candidate_handle[bank]),
+        .bank_candidate_entry   (bank_candidate_entry[bank]),
+        .bank_dead              (bank_dead[bank]),
+        .bank_dead_has_next     (bank_dead_has_next[bank]),
+        .bank_dead_next         (bank_dead_next[bank]),
+        .bank_dead_handle       (bank_dead_handle[bank]),
+        .bank_live              (bank_live[bank]),
+        .park_write             (park_bank_write[bank]),
+        .park_write_head        (write_head),
+        .park_link              (park_bank_link[bank]),
+        .park_link_next         (free_slot),
+        .park_pick              (park_bank_pick[bank]),
+        .park_promote           (park_bank_promote[bank]),
+        .park_fire              (park_bank_fire[bank]),
+        .bank_fire_dead         (bank_fire_dead[bank]),
+        .bank_fire_has_next     (bank_fire_has_next[bank]),
+        .bank_fire_entry        (bank_fire_entry[bank]),
+        .query_entry            (query_entry),
+        .bank_query_parked      (bank_query_parked[bank])
+    );
+  end
 
   // LIST LOOKUP
+  // Slots are numbered bank by bank, so the lowest free slot is in the lowest bank that has one
   always_comb begin
     park_set_parked   = '0;
     park_query_parked = 1'b0;
     tail_found        = 1'b0;
     tail_slot         = '0;
-    for (int unsigned slot = 0; slot < FRAG_PARK_SLOTS; slot++) begin
-      slot_live[slot] = slot_q[slot].valid && !slot_q[slot].dead;
-      slot_tail[slot] = slot_live[slot] && !slot_q[slot].has_next;
-      if (slot_live[slot] && (entry_q[slot][FRAG_INDEX_WIDTH-1:FRAG_WAY_WIDTH] == decide_set_d)) begin
-        park_set_parked[entry_q[slot][FRAG_WAY_WIDTH-1:0]] = 1'b1;
-      end
-      if (slot_live[slot] && (entry_q[slot] == query_entry)) begin
-        park_query_parked = 1'b1;
-      end
-      if (slot_tail[slot] && (entry_q[slot] == decide_park_entry_d)) begin
+    free_slot         = '0;
+    for (int unsigned bank = 0; bank < FRAG_PARK_BANKS; bank++) begin
+      park_set_parked   = park_set_parked | bank_set_parked[bank];
+      park_query_parked = park_query_parked || bank_query_parked[bank];
+      if (bank_tail[bank].valid) begin
         tail_found = 1'b1;
-        tail_slot  = FRAG_SLOT_WIDTH'(slot);
+        tail_slot  = {FRAG_BANK_WIDTH'(bank), bank_tail[bank].slot};
+      end
+    end
+    for (int bank = FRAG_PARK_BANKS - 1; bank >= 0; bank--) begin
+      if (bank_free[bank].valid) begin
+        free_slot = {FRAG_BANK_WIDTH'(bank), bank_free[bank].slot};
       end
     end
   end
+
+  assign tail_picked = bank_tail_picked[tail_slot[FRAG_SLOT_WIDTH-1:FRAG_BANK_SLOT_WIDTH]];
 
   assign park_full = used_q == FRAG_SLOT_COUNT_WIDTH'(FRAG_PARK_SLOTS);
-
-  always_comb begin
-    free_slot = '0;
-    for (int slot = FRAG_PARK_SLOTS - 1; slot >= 0; slot--) begin
-      if (!slot_q[slot].valid) begin
-        free_slot = FRAG_SLOT_WIDTH'(slot);
-      end
-    end
-  end
 
   // PICK
   // A slot leaves once it heads its list and its series result is known or its series timed
   // out. Slots of a timed-out series need no RAM read, so they go even when the RAM is busy.
   assign out_space = ({1'b0, out_count_q} + {2'b00, stage_valid_q} - {2'b00, out_fire}) < 3'(OutDepth);
 
-  always_comb begin
-    for (int unsigned slot = 0; slot < FRAG_PARK_SLOTS; slot++) begin
-      candidate[slot] = slot_q[slot].valid && slot_q[slot].head && !slot_q[slot].picked
-          && (slot_q[slot].dead || table_result_known[entry_q[slot][IndexWidth-1:0]]);
-    end
-  end
-
   // The search starts after the last pick and wraps, so that a slot waits for at most one
   // pick of every other slot under a steady stream of releases. The first candidate and the
   // first timed-out candidate are both found from flops, and the free read port only chooses
   // between them. The RAM address is that of the first candidate, because only it reads, and
-  // so it does not wait for the port arbitration.
+  // so it does not wait for the port arbitration. Each bank offers its first candidate at or
+  // after the start, else its lowest, and the lowest bank that has one past the start wins.
   always_comb begin
-    for (int unsigned slot = 0; slot < FRAG_PARK_SLOTS; slot++) begin
-      above_start[slot] = FRAG_SLOT_WIDTH'(slot) >= pick_start_q;
-      candidate_dead[slot] = candidate[slot] && slot_q[slot].dead;
-      candidate_live[slot] = candidate[slot] && !slot_q[slot].dead;
-    end
-  end
-
-  always_comb begin
-    lowest_candidate     = '0;
-    next_candidate       = '0;
-    next_candidate_found = 1'b0;
-    lowest_dead          = '0;
-    next_dead            = '0;
-    next_dead_found      = 1'b0;
-    for (int slot = FRAG_PARK_SLOTS - 1; slot >= 0; slot--) begin
-      if (candidate[slot]) begin
-        lowest_candidate = FRAG_SLOT_WIDTH'(slot);
+    any_candidate         = 1'b0;
+    any_dead              = 1'b0;
+    any_live              = 1'b0;
+    next_candidate_found  = 1'b0;
+    next_dead_found       = 1'b0;
+    lowest_candidate_bank = '0;
+    next_candidate_bank   = '0;
+    lowest_dead_bank      = '0;
+    next_dead_bank        = '0;
+    for (int bank = FRAG_PARK_BANKS - 1; bank >= 0; bank--) begin
+      any_live = any_live || bank_live[bank];
+      if (bank_candidate[bank].found) begin
+        any_candidate         = 1'b1;
+        lowest_candidate_bank = FRAG_BANK_WIDTH'(bank);
       end
-      if (candidate[slot] && above_start[slot]) begin
-        next_candidate       = FRAG_SLOT_WIDTH'(slot);
+      if (bank_candidate[bank].above) begin
         next_candidate_found = 1'b1;
+        next_candidate_bank  = FRAG_BANK_WIDTH'(bank);
       end
-      if (candidate_dead[slot]) begin
-        lowest_dead = FRAG_SLOT_WIDTH'(slot);
+      if (bank_dead[bank].found) begin
+        any_dead         = 1'b1;
+        lowest_dead_bank = FRAG_BANK_WIDTH'(bank);
       end
-      if (candidate_dead[slot] && above_start[slot]) begin
-        next_dead       = FRAG_SLOT_WIDTH'(slot);
+      if (bank_dead[bank].above) begin
         next_dead_found = 1'b1;
+        next_dead_bank  = FRAG_BANK_WIDTH'(bank);
       end
     end
   end
 
-  assign any_candidate = candidate != '0;
-  assign any_dead = candidate_dead != '0;
-  assign any_live = candidate_live != '0;
-  assign candidate_slot = next_candidate_found ? next_candidate : lowest_candidate;
-  assign dead_slot = next_dead_found ? next_dead : lowest_dead;
+  assign candidate_bank = next_candidate_found ? next_candidate_bank : lowest_candidate_bank;
+  assign dead_bank = next_dead_found ? next_dead_bank : lowest_dead_bank;
+  assign candidate_slot = {candidate_bank, bank_candidate[candidate_bank].slot};
+  assign dead_slot = {dead_bank, bank_dead[dead_bank].slot};
+  assign candidate_dead = bank_candidate_dead[candidate_bank];
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -195,80 +275,49 @@ module cal_frag_park
     end
   end
 
-  assign candidate_reads = any_candidate && !slot_q[candidate_slot].dead;
+  assign candidate_reads = any_candidate && !candidate_dead;
   assign park_release_wants = any_live && out_space;
 
   assign pick = out_space && (release_port_free ? any_candidate : any_dead);
   assign pick_slot = release_port_free ? candidate_slot : dead_slot;
   assign park_result_read = out_space && release_port_free && candidate_reads;
-  assign park_result_index = entry_q[candidate_slot];
+  assign park_result_index = bank_candidate_entry[candidate_bank];
 
-  assign pick_dead = release_port_free ? slot_q[candidate_slot].dead : 1'b1;
-  assign pick_has_next = release_port_free ? slot_q[candidate_slot].has_next
-      : slot_q[dead_slot].has_next;
-  assign pick_next = release_port_free ? next_q[candidate_slot] : next_q[dead_slot];
-  assign pick_handle = release_port_free ? handle_q[candidate_slot] : handle_q[dead_slot];
+  assign pick_dead = release_port_free ? candidate_dead : 1'b1;
+  assign pick_has_next = release_port_free ? bank_candidate_has_next[candidate_bank]
+      : bank_dead_has_next[dead_bank];
+  assign pick_next = release_port_free ? bank_candidate_next[candidate_bank]
+      : bank_dead_next[dead_bank];
+  assign pick_handle = release_port_free ? bank_candidate_handle[candidate_bank]
+      : bank_dead_handle[dead_bank];
 
   // SLOTS
+  // A fragment parks behind the tail of its series. It heads the list at once when the tail
+  // is already picked, because nothing would promote it later.
   assign fire_slot = out_q[0].slot;
+  assign fire_bank = fire_slot[FRAG_SLOT_WIDTH-1:FRAG_BANK_SLOT_WIDTH];
+  assign fire_dead = bank_fire_dead[fire_bank];
+  assign fire_has_next = bank_fire_has_next[fire_bank];
+
+  assign write_head = decide_park_new_d || !tail_found || tail_picked
+      || (pick && (pick_slot == tail_slot));
 
   always_comb begin
-    for (int unsigned slot = 0; slot < FRAG_PARK_SLOTS; slot++) begin
-      timeout_hit[slot] = flush
-          || (decide_timeout_d && (entry_q[slot][FRAG_INDEX_WIDTH-1:FRAG_WAY_WIDTH] == decide_set_d)
-              && decide_timeout_ways_d[entry_q[slot][FRAG_WAY_WIDTH-1:0]])
-          || (sweep_timeout && (entry_q[slot][FRAG_INDEX_WIDTH-1:FRAG_WAY_WIDTH] == sweep_timeout_set)
-              && sweep_timeout_ways[entry_q[slot][FRAG_WAY_WIDTH-1:0]]);
-    end
-  end
-
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      for (int unsigned slot = 0; slot < FRAG_PARK_SLOTS; slot++) begin
-        slot_q[slot].valid    <= 1'b0;
-        slot_q[slot].head     <= 1'b0;
-        slot_q[slot].picked   <= 1'b0;
-        slot_q[slot].dead     <= 1'b0;
-        slot_q[slot].has_next <= 1'b0;
-      end
-    end else begin
-      for (int unsigned slot = 0; slot < FRAG_PARK_SLOTS; slot++) begin
-        if (timeout_hit[slot] && slot_q[slot].valid) begin
-          slot_q[slot].dead <= 1'b1;
-        end
-      end
-      if (pick) begin
-        slot_q[pick_slot].picked <= 1'b1;
-        if (pick_has_next) begin
-          slot_q[pick_next].head <= 1'b1;
-        end
-      end
-      if (out_fire) begin
-        slot_q[fire_slot].valid <= 1'b0;
-      end
-      // A fragment parks behind the tail of its series. It heads the list at once when the
-      // tail is already picked, because nothing would promote it later.
-      if (decide_park_d) begin
-        slot_q[free_slot].valid <= 1'b1;
-        slot_q[free_slot].head     <= decide_park_new_d || !tail_found || slot_q[tail_slot].picked
-            || (pick && (pick_slot == tail_slot));
-        slot_q[free_slot].picked <= 1'b0;
-        slot_q[free_slot].dead <= 1'b0;
-        slot_q[free_slot].has_next <= 1'b0;
-        if (!decide_park_new_d && tail_found) begin
-          slot_q[tail_slot].has_next <= 1'b1;
-        end
-      end
-    end
-  end
-
-  always_ff @(posedge clk) begin
-    if (decide_park_d) begin
-      entry_q[free_slot]  <= decide_park_entry_d;
-      handle_q[free_slot] <= decide_park_handle_d;
-      if (!decide_park_new_d && tail_found) begin
-        next_q[tail_slot] <= free_slot;
-      end
+    for (int unsigned bank = 0; bank < FRAG_PARK_BANKS; bank++) begin
+      park_bank_pick[bank].valid = pick
+          && (pick_slot[FRAG_SLOT_WIDTH-1:FRAG_BANK_SLOT_WIDTH] == FRAG_BANK_WIDTH'(bank));
+      park_bank_pick[bank].slot = pick_slot[FRAG_BANK_SLOT_WIDTH-1:0];
+      park_bank_promote[bank].valid = pick && pick_has_next
+          && (pick_next[FRAG_SLOT_WIDTH-1:FRAG_BANK_SLOT_WIDTH] == FRAG_BANK_WIDTH'(bank));
+      park_bank_promote[bank].slot = pick_next[FRAG_BANK_SLOT_WIDTH-1:0];
+      park_bank_fire[bank].valid = out_fire && (fire_bank == FRAG_BANK_WIDTH'(bank));
+      park_bank_fire[bank].slot = fire_slot[FRAG_BANK_SLOT_WIDTH-1:0];
+      park_bank_write[bank].valid = decide_park_d
+          && (free_slot[FRAG_SLOT_WIDTH-1:FRAG_BANK_SLOT_WIDTH] == FRAG_BANK_WIDTH'(bank));
+      park_bank_write[bank].slot = free_slot[FRAG_BANK_SLOT_WIDTH-1:0];
+      park_bank_link[bank].valid = decide_park_d && !decide_park_new_d && tail_found
+          && (tail_slot[FRAG_SLOT_WIDTH-1:FRAG_BANK_SLOT_WIDTH] == FRAG_BANK_WIDTH'(bank));
+      park_bank_link[bank].slot = tail_slot[FRAG_BANK_SLOT_WIDTH-1:0];
     end
   end
 
@@ -344,9 +393,9 @@ module cal_frag_park
   assign frag_arb_release_result = out_q[0].result;
 
   // The series may be freed when its last live slot leaves, unless D parks behind it now
-  assign park_last_left = out_fire && !slot_q[fire_slot].dead && !slot_q[fire_slot].has_next
+  assign park_last_left = out_fire && !fire_dead && !fire_has_next
       && !(decide_park_d && tail_found && (tail_slot == fire_slot));
-  assign park_last_entry = entry_q[fire_slot];
+  assign park_last_entry = bank_fire_entry[fire_bank];
 
   assign park_empty = (used_q == '0);
 

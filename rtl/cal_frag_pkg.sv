@@ -9,6 +9,10 @@ package cal_frag_pkg;
   localparam int unsigned FRAG_COUNT_WIDTH = 4;  // ranges held, 0 to FRAG_RANGES
   localparam int unsigned FRAG_SLOT_WIDTH = 6;
   localparam int unsigned FRAG_SLOT_COUNT_WIDTH = FRAG_SLOT_WIDTH + 1;
+  localparam int unsigned FRAG_PARK_BANKS = 2;
+  localparam int unsigned FRAG_BANK_WIDTH = 1;
+  localparam int unsigned FRAG_BANK_SLOTS = FRAG_PARK_SLOTS / FRAG_PARK_BANKS;
+  localparam int unsigned FRAG_BANK_SLOT_WIDTH = FRAG_SLOT_WIDTH - FRAG_BANK_WIDTH;
 
   // MAINTENANCE TIMING
   localparam int unsigned FRAG_WB_DEPTH = 4;
@@ -94,6 +98,19 @@ package cal_frag_pkg;
     logic dead;      // its series was freed by a timeout
     logic has_next;
   } cal_frag_slot_t;
+
+  // A slot of one park bank, as a command to the bank or as a bank's find
+  typedef struct packed {
+    logic                            valid;
+    logic [FRAG_BANK_SLOT_WIDTH-1:0] slot;
+  } cal_frag_bank_slot_t;
+
+  // Release search of one park bank
+  typedef struct packed {
+    logic                            found;  // a candidate anywhere in the bank
+    logic                            above;  // a candidate at or after the search start
+    logic [FRAG_BANK_SLOT_WIDTH-1:0] slot;   // the first such candidate, else the lowest
+  } cal_frag_bank_search_t;
 
   function automatic logic frag_expired(logic [FRAG_TICK_WIDTH-1:0] now,
                                         logic [FRAG_TICK_WIDTH-1:0] created, logic [15:0] timeout);

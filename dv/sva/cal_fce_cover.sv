@@ -49,10 +49,22 @@ module cal_fce_cover
     input logic                                                       arb_tracker_ready,
     input logic                                                       tracker_arb_tag_valid,
     input cal_frag_tag_t                                              tracker_arb_tag,
-    input logic           [FRAG_PARK_SLOTS-1:0]                       park_slot_live,
-    input logic           [FRAG_PARK_SLOTS-1:0]                       park_timeout_hit,
-    input logic           [FRAG_PARK_SLOTS-1:0][FRAG_INDEX_WIDTH-1:0] park_entry
+    input logic           [FRAG_BANK_SLOTS-1:0]                       park_bank0_slot_live,
+    input logic           [FRAG_BANK_SLOTS-1:0]                       park_bank0_timeout_hit,
+    input logic           [FRAG_BANK_SLOTS-1:0][FRAG_INDEX_WIDTH-1:0] park_bank0_entry,
+    input logic           [FRAG_BANK_SLOTS-1:0]                       park_bank1_slot_live,
+    input logic           [FRAG_BANK_SLOTS-1:0]                       park_bank1_timeout_hit,
+    input logic           [FRAG_BANK_SLOTS-1:0][FRAG_INDEX_WIDTH-1:0] park_bank1_entry
 );
+
+  // PARK SLOTS
+  logic [FRAG_PARK_SLOTS-1:0] park_slot_live;
+  logic [FRAG_PARK_SLOTS-1:0] park_timeout_hit;
+  logic [FRAG_PARK_SLOTS-1:0][FRAG_INDEX_WIDTH-1:0] park_entry;
+
+  assign park_slot_live = {park_bank1_slot_live, park_bank0_slot_live};
+  assign park_timeout_hit = {park_bank1_timeout_hit, park_bank0_timeout_hit};
+  assign park_entry = {park_bank1_entry, park_bank0_entry};
 
   logic accept;
   logic transfer;
@@ -314,7 +326,10 @@ bind cal_fce cal_fce_cover u_cal_fce_cover (
     .arb_tracker_ready          (arb_tracker_ready),
     .tracker_arb_tag_valid      (tracker_arb_tag_valid),
     .tracker_arb_tag            (tracker_arb_tag),
-    .park_slot_live             (u_frag_table.u_park.slot_live),
-    .park_timeout_hit           (u_frag_table.u_park.timeout_hit),
-    .park_entry                 (u_frag_table.u_park.entry_q)
+    .park_bank0_slot_live       (u_frag_table.u_park.g_bank[0].u_bank.slot_live),
+    .park_bank0_timeout_hit     (u_frag_table.u_park.g_bank[0].u_bank.timeout_hit),
+    .park_bank0_entry           (u_frag_table.u_park.g_bank[0].u_bank.entry_q),
+    .park_bank1_slot_live       (u_frag_table.u_park.g_bank[1].u_bank.slot_live),
+    .park_bank1_timeout_hit     (u_frag_table.u_park.g_bank[1].u_bank.timeout_hit),
+    .park_bank1_entry           (u_frag_table.u_park.g_bank[1].u_bank.entry_q)
 );

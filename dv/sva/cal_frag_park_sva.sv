@@ -56,7 +56,7 @@ endmodule
 bind cal_frag_park cal_frag_park_sva u_cal_frag_park_sva (
     .clk                    (clk),
     .rst_n                  (rst_n),
-    .slot_q                 (slot_q),
+    .slot_q                 ({g_bank[1].u_bank.slot_q, g_bank[0].u_bank.slot_q}),
     .used_q                 (used_q),
     .out_count_q            (out_count_q),
     .pick                   (pick),
