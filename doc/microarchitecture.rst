@@ -172,6 +172,8 @@ A few hazards are closed without queues:
 
 The sweep reads the keys of one set every 16 cycles in a cycle without a lookup, and ways allocated in its read or check cycle are skipped until the next pass. A set without a live series is passed in one cycle. A set with one waits at most 7 cycles for its read, because after 6 cycles the registered hold request stops the lookups, so every set that holds a live series is read at least once in 64 x 23 cycles. An expired series is freed in the cycle after the read of its set, which gives the specification's bound of 1,538 cycles with a little margin. A registered hold request gives the write-back queue, the park release and the sweep their RAM slot. Parked fragments sit in a 64-slot pool with one linked list per series and leave one per cycle through a 2-entry output queue. The pool searches for the next list head whose result is known starting from the slot after its last pick, so no slot waits behind a stream of lower slots.
 
+The pool is built from two banks of 32 slots (``cal_frag_park_bank``), slots 0 to 31 and 32 to 63, so that it can be laid out as blocks. A bank stores its slots and does all the per-slot work: the set, tail and entry lookups, the timeout marks, the result-known check and a search of its own slots. Each bank offers its first candidate at or after the search start, else its lowest one, and ``cal_frag_park`` takes the lowest bank that offers one past the start, else the lowest bank with any, which is the pick of one search over all 64 slots. A new fragment takes the lowest free slot of the lowest bank that has one. The slot count, the search start, the release stage and the output queue stay in ``cal_frag_park``. A list can run across both banks, because a slot names its successor by its pool number.
+
 A fragment takes one cycle at S8 and at D whatever its set. A two-fragment datagram costs the result register file one write (the write-back) and one read (the release of the parked piece), so one fragment per cycle fits the ports. Direct results at D take further reads, and denser use holds the pipeline. A forced slot costs up to three cycles of D, because the hold request is registered.
 
 The range check refuses three cases that the byte compare cannot see, and flags them beside the range-full check rather than behind the overlap compare, to keep them off the path from the state RAM to the bypass. An empty range that repeats a held empty range is found from its two end matches, which are computed anyway for the merge, because held ranges never touch and both matches then name the same empty range. A second first fragment is found from a held range that starts at zero. Only a first fragment records such a range and a merge keeps its start, so the check needs no flag of its own in the state word. A last fragment that ends below the end of a held range is found by one more compare per range.

@@ -21,7 +21,7 @@ TOP = "cal_fce"
 # every such unit. Every instance of a block module uses the same layout.
 SUB_UNITS = {
     "cal_flow_cache": ("cal_cache_state",),
-    "cal_frag_table": ("cal_frag_park",),
+    "cal_frag_table": ("cal_frag_park_bank",),
     "cal_parser": ("cal_parser_build",),
 }
 
