@@ -227,7 +227,7 @@ The three units past 40,000 cells do not yet split into blocks of the right size
 | ``cal_frag_table`` | ``cal_frag_park``, the park pool, before its split | 49,091 | 30,901 cells, the 36 register file macros and the block included | the park pool in two halves, now built (below) |
 | ``cal_parser`` | ``cal_parser_build``, the key builder | 12,338 | 45,367 cells, the block included, also past the limit | the parser in two pipeline halves, the outer headers to the S4 register and the inner headers and key build after it |
 
-The park pool of ``cal_frag_table`` is now built from two instances of one 32-slot bank module, ``cal_frag_park_bank``, which ``SUB_UNITS`` names as the unit's block. Each bank holds its slots and their per-slot logic, and ``cal_frag_park`` keeps only the choice between the banks, the slot count and the release queue, so it stays in the unit's run with the RAM macros. The bank module has no parameters. The split has not yet been through the unit and top-level tests, the fragment table proof or ``make lint`` and ``make elab``, and the sizes of the bank and of the rest of the unit have not been measured (``python3 syn/pnr.py --target synth --work build/pnr_sizes cal_frag_table``).
+The park pool of ``cal_frag_table`` is now built from two instances of one 32-slot bank module, ``cal_frag_park_bank``, which ``SUB_UNITS`` names as the unit's block. Each bank holds its slots and their per-slot logic, and ``cal_frag_park`` keeps only the choice between the banks, the slot count and the release queue, so it stays in the unit's run with the RAM macros. The bank module has no parameters. After the split, ``python3 syn/pnr.py --target synth --work build/pnr_sizes cal_frag_table`` gives 24,089 cells for the bank (992 flops, no macros) and 32,569 cells for the rest of the unit, the 36 register file macros and both bank instances included. The unit run stops after synthesis at the same refusal of black-box parameters as before (``STA-0171``, below), here a parameter of ``cal_frag_park_bank`` named after a loop variable of the module (``slot``). The unit tests of the fragment table pass on the split (``make test TESTS='^frag_'``, 22 of 22). The top-level fragment tests, the fragment table proof, ``make lint``, ``make elab`` and the timing of the split have not been run on it yet.
 
 The black-box synthesis stops before the flow reads the netlist. slang writes the localparams of a black-box module, and one of its loop variables, as parameters of the instance, and the netlist reader of OpenROAD refuses the parameter list (``STA-0171``). We expect a unit run with ``BLOCKS`` to meet the same refusal, because the flow takes its blocks as black boxes in the same way, until these parameters are removed, which we have not done. The sub-unit runs themselves (``PNR_BLOCK=1``) and ``syn/pdn_blocks.tcl`` have not been through a finished layout either.
 
@@ -239,7 +239,7 @@ Known issues
 Each line is a missed target, a failing test, an unbuilt feature or a known weakness, with its reason.
 
 - The capacity trace meets the hit ratio target by 0.02% (``fce_zipf_capacity``, 90.02%). At seed 32 its 200,000 headers touch 19,953 flows and the rule search ran 19,956 times, so nearly every miss is the first header of a new flow and no cache could do better on this trace. The trace follows the flow statistics of the reference document "Hardware acceleration of traffic classifiers" (chapter on flow caching), where most flows are short. Earlier draws of the same trace definition, from the shared random stream, touched between about 19,500 and 24,000 flows, so the figure passes or misses with the draw, not with the design. The seed is the one the test has always used.
-- Layout is closed for ``cal_result_arb``, ``cal_regs`` and ``cal_miss_tracker`` only. ``cal_update_ctrl`` missed after two attempts (its best run reached detailed routing), and ``cal_rule_search`` and ``cal_parser`` were stopped for time (see Layout results). ``cal_flow_cache``, ``cal_frag_table`` and ``cal_parser`` are past 40,000 cells and one module of each is too large to be a block by itself, so each needs an RTL split before it can be laid out. The park pool of ``cal_frag_table`` has been split into two banks, but the split is neither tested nor measured yet. A unit run with ``BLOCKS`` is expected to stop at the netlist reader's refusal of the black-box parameters (``STA-0171``). ``cal_hash`` and the top assembly have no layout, and the unit layouts route up to M7, which leaves no layer for a top level to route over them. The gate-level netlist test and the reset check from X of the release rules have not been run on a laid-out netlist.
+- Layout is closed for ``cal_result_arb``, ``cal_regs`` and ``cal_miss_tracker`` only. ``cal_update_ctrl`` missed after two attempts (its best run reached detailed routing), and ``cal_rule_search`` and ``cal_parser`` were stopped for time (see Layout results). ``cal_flow_cache``, ``cal_frag_table`` and ``cal_parser`` are past 40,000 cells and one module of each is too large to be a block by itself, so each needs an RTL split before it can be laid out. The park pool of ``cal_frag_table`` has been split into two banks, which passes its unit tests but has not been through the top-level tests, the proof, lint, elaboration or timing. A unit run with ``BLOCKS`` is expected to stop at the netlist reader's refusal of the black-box parameters (``STA-0171``). ``cal_hash`` and the top assembly have no layout, and the unit layouts route up to M7, which leaves no layer for a top level to route over them. The gate-level netlist test and the reset check from X of the release rules have not been run on a laid-out netlist.
 - The signed-off layouts of ``cal_regs`` and ``cal_miss_tracker`` were made with 180 ps of clock insertion delay in the minimum input delay of a unit, the slow corner's figure after clock tree synthesis. Routed trees at the fast corner are shorter (88.2 ps in ``cal_regs``), so ``syn/constraint.sdc`` now takes 88 ps. The two layouts were timed again for hold with each corner's own smallest latency by ``syn/clock_latency.tcl`` and meet it, but they were not run again with the new SDC.
 - ``make gls`` needs about an hour on a shared host, because Verilator runs out of memory on the whole flattened netlist, so each unit is built as a library of its own. Only ``fce_line_rate`` has been run on the netlist.
 - Only the port checker ``cal_fce_sva`` runs at gate level. The unit, RAM wrapper and fragment connection checkers are bound to RTL modules or internal signals that the netlist does not have.
