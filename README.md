@@ -227,7 +227,7 @@ The three units past 40,000 cells do not yet split into blocks of the right size
 | ``cal_frag_table`` | ``cal_frag_park``, the park pool, before its split | 49,091 | 30,901 cells, the 36 register file macros and the block included | the park pool in two halves, now built (below) |
 | ``cal_parser`` | ``cal_parser_build``, the key builder | 12,338 | 45,367 cells, the block included, also past the limit | the parser in two pipeline halves, the outer headers to the S4 register and the inner headers and key build after it |
 
-The park pool of ``cal_frag_table`` is now built from two instances of one 32-slot bank module, ``cal_frag_park_bank``, which ``SUB_UNITS`` names as the unit's block. Each bank holds its slots and their per-slot logic, and ``cal_frag_park`` keeps only the choice between the banks, the slot count and the release queue, so it stays in the unit's run with the RAM macros. The bank module has no parameters. After the split, ``python3 syn/pnr.py --target synth --work build/pnr_sizes cal_frag_table`` gives 24,089 cells for the bank (992 flops, no macros) and 32,569 cells for the rest of the unit, the 36 register file macros and both bank instances included. The unit run stops after synthesis at the same refusal of black-box parameters as before (``STA-0171``, below), here a parameter of ``cal_frag_park_bank`` named after a loop variable of the module (``slot``). The unit tests of the fragment table pass on the split (``make test TESTS='^frag_'``, 22 of 22). The top-level fragment tests, the fragment table proof, ``make lint``, ``make elab`` and the timing of the split have not been run on it yet.
+The park pool of ``cal_frag_table`` is now built from two instances of one 32-slot bank module, ``cal_frag_park_bank``, which ``SUB_UNITS`` names as the unit's block. Each bank holds its slots and their per-slot logic, and ``cal_frag_park`` keeps only the choice between the banks, the slot count and the release queue, so it stays in the unit's run with the RAM macros. The bank module has no parameters. After the split, ``python3 syn/pnr.py --target synth --work build/pnr_sizes cal_frag_table`` gives 24,089 cells for the bank (992 flops, no macros) and 32,569 cells for the rest of the unit, the 36 register file macros and both bank instances included. The two bank instances in the unit's netlist carry no parameter list. The unit run then stops when the flow loads that netlist, because a synthesis-only run has no abstract of the bank (``ORD-2013``, no LEF master ``cal_frag_park_bank``). The unit tests of the fragment table pass on the split (``make test TESTS='^frag_'``, 22 of 22). The top-level fragment tests, the fragment table proof, ``make lint``, ``make elab`` and the timing of the split have not been run on it yet.
 
 The black-box synthesis stops before the flow reads the netlist. slang writes the localparams of a black-box module, and one of its loop variables, as parameters of the instance, and the netlist reader of OpenROAD refuses the parameter list (``STA-0171``). We expect a unit run with ``BLOCKS`` to meet the same refusal, because the flow takes its blocks as black boxes in the same way, until these parameters are removed, which we have not done. The sub-unit runs themselves (``PNR_BLOCK=1``) and ``syn/pdn_blocks.tcl`` have not been through a finished layout either.
 
