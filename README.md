@@ -249,10 +249,12 @@ Of the three units past 40,000 cells, ``cal_flow_cache`` and ``cal_parser`` are 
 | Unit | Block | Block cells | Rest of the unit | RTL split that the layout needs |
 |---|---|---|---|---|
 | ``cal_flow_cache`` | ``cal_cache_state_bank``, way state and pseudo-LRU flops of the 256 sets of one bank, placed twice | 23,337 | 34,674 cells, the 32 RAM macros and both block instances included | done, two instances of one bank module by set parity |
-| ``cal_frag_table`` | ``cal_frag_park``, the park pool | 49,091 | 30,901 cells, the 36 register file macros and the block included | the park pool in two halves |
+| ``cal_frag_table`` | ``cal_frag_park_bank``, 32 slots of the park pool with their per-slot logic, placed twice | 24,089 | 32,569 cells, the 36 register file macros and both block instances included | done, two instances of one bank module |
 | ``cal_parser`` | ``cal_parser_tail`` and ``cal_parser_walk`` (placed twice), see below | 22,751 and 7,270 | 37,636 cells, the three block instances included | made, see below |
 
 The parser is split along its pipeline, with the same stages and ports. ``cal_parser_walk`` holds the IPv6 extension header walk of one level, its two chain stages and the walk and hop registers between them (S2 for the outer headers, S5 for the inner ones), and the unit places it twice. ``cal_parser_tail`` holds the window registers S4 to S6, the inner L4 decode and the key builder ``cal_parser_build`` of cycle 7. The unit's own run keeps the input register, the window registers S0 to S3, the candidate decoders and the other stage registers. The window registers are most of the unit, because each of the 1,024 bits of a stage is a flop with its enable mux. With ``cal_parser_build`` and the two walk instances as black boxes the rest still came to 46,478 cells, more than with ``cal_parser_build`` alone, since the walk logic had been small once flattened with the constant fields of the hop decoders. The parser figures in the table are from ``python3 syn/pnr.py --target synth --work build/pnr_sizes cal_parser``. The rest leaves 2,364 cells of margin below 40,000, which is thin. Moving the inner candidate decode of cycle 4 and the S3 window register into ``cal_parser_tail``, or the outer hop decode and its S1 register into ``cal_parser_walk``, would give more, at the cost of more block ports. The black-box instance of ``cal_parser_tail`` carries the loop variable of its inner transport decoders as a parameter, which the canonicalize step described under Layout removes.
+
+The park pool of ``cal_frag_table`` is built from two instances of one 32-slot bank module, ``cal_frag_park_bank``. Each bank holds its slots and their per-slot logic, and ``cal_frag_park`` keeps only the choice between the banks, the slot count and the release queue, so it stays in the unit's run with the RAM macros. The bank module has no parameters and 992 flops. Its figures come from ``python3 syn/pnr.py --target synth --work build/pnr_sizes cal_frag_table``.
 
 In ``cal_flow_cache`` the way state and pseudo-LRU flops sit in two instances of ``cal_cache_state_bank``, one for the even and one for the odd sets, with 2,816 flops each. The bank select and the pending way count stay in ``cal_cache_state``, in the unit's own run. The figures of that row come from ``python3 syn/pnr.py --target synth --work build/pnr_sizes cal_flow_cache`` on the split RTL, the rest of the unit from its ``synth_stat.txt``. The bank module builds its rows with procedural loops and has no localparam, so its instances carry no parameters.
 
@@ -276,7 +278,7 @@ Known issues
 Each line is a missed target, a failing test, an unbuilt feature or a known weakness, with its reason.
 
 - The capacity trace meets the hit ratio target by 0.02% (``fce_zipf_capacity``, 90.02%). At seed 32 its 200,000 headers touch 19,953 flows and the rule search ran 19,956 times, so nearly every miss is the first header of a new flow and no cache could do better on this trace. The trace follows the flow statistics of the reference document "Hardware acceleration of traffic classifiers" (chapter on flow caching), where most flows are short. Earlier draws of the same trace definition, from the shared random stream, touched between about 19,500 and 24,000 flows, so the figure passes or misses with the draw, not with the design. The seed is the one the test has always used.
-- Layout is closed for ``cal_result_arb``, ``cal_regs`` and ``cal_miss_tracker`` only. ``cal_update_ctrl`` missed after two attempts (its best run reached detailed routing). ``cal_rule_search`` and ``cal_hash`` were stopped for time in their first attempts, in detailed placement and in detailed routing, and the first block of ``cal_parser``, ``cal_parser_build``, was stopped for time in detailed routing in its first attempt with 15,948 violations left (see Layout results). ``cal_frag_table`` is past 40,000 cells and one module is too large to be a block by itself, so it needs an RTL split before it can be laid out. ``cal_flow_cache`` splits into two blocks of 23,337 cells and a rest of 34,674 cells, and ``cal_parser`` into blocks of 22,751 and 7,270 cells and a rest of 37,636 cells, sizes measured after synthesis only. The stopped ``cal_parser_build`` block belongs to the parser before that split. The signed-off ``cal_regs`` and ``cal_miss_tracker`` have their power pins on M6 under their own M7 wiring, so the top level cannot power them (``PDN-0006`` in the top-level trial) until they are laid out again with ``syn/pdn_unit.tcl``, as must every other unit. The top assembly has been tried on ``cal_result_arb`` alone, so no path between two units has been timed. The gate-level netlist test and the reset check from X of the release rules have not been run on a laid-out netlist.
+- Layout is closed for ``cal_result_arb``, ``cal_regs`` and ``cal_miss_tracker`` only. ``cal_update_ctrl`` missed after two attempts (its best run reached detailed routing). ``cal_rule_search`` and ``cal_hash`` were stopped for time in their first attempts, in detailed placement and in detailed routing, and the first block of ``cal_parser``, ``cal_parser_build``, was stopped for time in detailed routing in its first attempt with 15,948 violations left (see Layout results). ``cal_flow_cache`` splits into two blocks of 23,337 cells and a rest of 34,674 cells, ``cal_parser`` into blocks of 22,751 and 7,270 cells and a rest of 37,636 cells, and ``cal_frag_table`` into two blocks of 24,089 cells and a rest of 32,569 cells, sizes measured after synthesis only. None of the three has been laid out. The stopped ``cal_parser_build`` block belongs to the parser before that split. The signed-off ``cal_regs`` and ``cal_miss_tracker`` have their power pins on M6 under their own M7 wiring, so the top level cannot power them (``PDN-0006`` in the top-level trial) until they are laid out again with ``syn/pdn_unit.tcl``, as must every other unit. The top assembly has been tried on ``cal_result_arb`` alone, so no path between two units has been timed. The gate-level netlist test and the reset check from X of the release rules have not been run on a laid-out netlist.
 - ``cal_rule_search`` sends the read data of its store macros to the update controller on ``search_update_bank_rdata`` without a register. In its layout the macros spread the unit over a 594 um square, and after placement repair that path had -216.0 ps of setup slack at the slow corner, with 950 ps of wire between a macro pin and its first buffer. The unit needs a register on that port, or macros placed next to the port, before its second attempt.
 - The register read of ``cal_hash`` is combinational from ``regs_hash_addr`` to ``hash_regs_rdata``, so a unit run leaves it 40% of the cycle between the two port budgets. Its first layout attempt had +1.3 ps of setup slack on that path after clock tree synthesis and -23.9 ps after global routing, so the read data needs a register in ``cal_hash`` before the second attempt.
 - The platform gives M8 and M9 no wire resistance or capacitance. ``syn/rc_top.tcl`` takes M7's figures for both in the top level's estimates before extraction, which is not a measured figure. Sign-off reads the extracted parasitics, whose rules cover both layers.
