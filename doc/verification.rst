@@ -1394,12 +1394,12 @@ Notes on the figures:
 * In that run ``tb_cache`` and ``tb_tracker`` still joined their generated files into as many compile units as there are build jobs, so a mutant copy compiled most of the testbench again (305 s of compile in the M07 copy of ``tb_cache``, 264 s in the M12 copy of ``tb_tracker``). Both now keep one compile unit a generated file, with the splits of ``tb_fce``. On a clean clone with an empty compiler cache and a load average of 6 to 7, ``make test JOBS=2 SIM_BUILD_JOBS=2 TESTS='^cache_|^tracker_'`` then built ``tb_cache`` in 69 s and ``tb_tracker`` in 107 s and passed all 23 of their tests, and ``dv/mutants/run.py --check --ids "M07 M12" --jobs 2 --build-jobs 2 --reuse-tree`` built the M07 copy in 16 s and the M12 copy in 109 s, and both were killed. The lower load accounts for part of the gain.
 * ``tb_frag`` copies spend most of their time in verilation (Build time above).
 
-These step times add up to 4,959 s (83 minutes) at two jobs, and their CPU times to 9,708 s. Spread over 8 cores that CPU time would take 20 minutes, a lower bound that assumes every core busy throughout. They are no measure of ``.ci/run`` on 8 cores, and the whole ``.ci/run`` with the changes above has not been timed. The last full run before them took 42 minutes on a loaded host, against the 30 minutes that CI aims at, so the CI time stays a miss until a run of ``.ci/run`` shows otherwise.
+These step times add up to 4,959 s (83 minutes) at two jobs, and their CPU times to 9,708 s. The whole ``.ci/run`` on a clean clone of the release, with an empty compiler cache and all steps as described above, then took 1,042 s on 8 cores that also ran ``make synth`` at low priority. Its ``TIME`` lines give 658 s for ``make test``, 52 s for lint, 94 s for elab and 387 s for formal beside it, and 384 s for ``make mutants-check``, with 186 checks passed and none failed. In that run ``tb_fce`` built in 278 s and ``tb_frag`` in 585 s from clean (Verilator's Walltime line, ``-j 4``), and the mutant copies in 9 to 142 s except those of ``tb_frag`` (189 to 257 s).
 
 Status
 ------
 
-Every test in ``dv/tests.list`` was run by ``.ci/run`` (``make test``) on a clean clone of the release, with every checker of ``dv/tb_*.f`` bound and random initial state. 110 tests passed and none failed. Two new fragment unit tests, ``frag_reserved_set_full`` and ``frag_last_short``, were listed in ``dv/known_failures.txt`` in that run and failed as listed. Each made its final check one or two cycles before the last result had left or the completed series had been freed, while its model and the RTL agreed on every result. Both now wait a few cycles and pass (``make test TESTS='frag_reserved|frag_last_short'``), and the list is empty. The figures below come from that run.
+Every test in ``dv/tests.list`` was run by ``.ci/run`` (``make test``) on a clean clone of the release, with every checker of ``dv/tb_*.f`` bound and random initial state. All 115 tests passed, and ``dv/known_failures.txt`` is empty. The figures below come from that run.
 
 .. list-table::
    :header-rows: 1

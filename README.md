@@ -133,7 +133,7 @@ The slang frontend puts on every instance of a black box each parameter that it 
 Measured results
 ----------------
 
-Every figure below names the target that measured it. The test, formal and mutant figures come from one run of ``.ci/run`` on a clean clone of the release tree (42 minutes on 8 cores that also ran a synthesis and other builds, 181 checks passed, none failed), in which 110 tests passed and the two known failures of that tree failed as listed. After that run the two known failures, new unit tests that made their final check one or two cycles too early, were fixed in the testbench and pass (``make test TESTS='frag_reserved|frag_last_short'``), and only documents and the layout scripts changed besides. The tests print their figures on ``MEASURE`` lines in ``build/test/<test>.log``.
+Every figure below names the target that measured it. The test, formal and mutant figures come from one run of ``.ci/run`` on a clean clone of this tree, with an empty HOME and an empty compiler cache, on 8 cores that also ran ``make synth`` at low priority: 186 checks passed and none failed in 1,042 s, 115 tests among them. The tests print their figures on ``MEASURE`` lines in ``build/test/<test>.log``.
 
 | Figure | Target | Result | Measured by |
 |---|---|---|---|
@@ -152,9 +152,9 @@ Every figure below names the target that measured it. The test, formal and mutan
 | Rules refused while loading 4,096 random rules over 16 masks | 0 | 0 on three seeds | ``make test`` (``fce_capacity_seed1`` to ``3``, ``search_capacity_seed1`` to ``3``) |
 | Formal proofs | every proof decided | 12 of 12 pass, the merge pool on 8 of its 64 slots, the miss tracker to depth 8, the fragment write-back owner at 2 of 64 sets to depth 9 | ``make formal`` |
 | Mutation table, all 30 rows, every unit in CI (deliberate test bugs in copies) | every row killed or listed | 29 killed, M25 survives and is proved equivalent by eqy | ``make mutants-check`` |
-| CI time, ``.ci/run`` on a clean clone | 30 minutes or less on 8 cores | not timed with the changes of this release (42 minutes in the release run before them, missed). Step by step at two jobs on a shared host: 33 s, 2,052 s, 48 s, 526 s and 2,300 s, 83 minutes in all | ``.ci/run``, and the steps ``make lint``, ``make test``, ``make elab``, ``make formal`` and ``make mutants-check`` as listed in ``doc/verification.rst`` (CI run) |
-| Clean build of ``tb_fce`` and of ``tb_frag``, CI flags, empty compiler cache | under 5 minutes on 8 cores | 601 s and 446 s at ``-j 2`` beside one other build on a shared host, missed there, not measured on 8 cores | ``make test JOBS=2 SIM_BUILD_JOBS=2`` |
-| Mutant copy build, one-line change | under 3 minutes | ``tb_fce`` 49 to 59 s, ``tb_frag`` 169 to 187 s, ``tb_cache`` 114 to 331 s, ``tb_tracker`` 206 to 284 s at ``-j 2`` on a shared host, missed for ``tb_cache``, ``tb_tracker`` and one ``tb_frag`` copy (187 s). With one compile unit a generated file, a ``tb_cache`` copy (M07) then built in 16 s and a ``tb_tracker`` copy (M12) in 109 s | ``make mutants-check MUTANT_JOBS=2 MUTANT_BUILD_JOBS=2`` |
+| CI time, ``.ci/run`` on a clean clone | 30 minutes or less on 8 cores | 1,042 s (17.4 minutes), met. ``make test`` took 658 s with lint (52 s), elab (94 s) and formal (387 s) beside it, then ``make mutants-check`` 384 s | ``.ci/run``, ``TIME`` lines |
+| Clean build of ``tb_fce`` and of ``tb_frag``, CI flags, empty compiler cache | under 5 minutes on 8 cores | ``tb_fce`` 278 s, met, ``tb_frag`` 585 s, missed, of which 278 s is Verilator's conversion. Both at ``-j 4`` in the same ``.ci/run``, with the other testbenches, lint, elab and formal building beside them | ``.ci/run`` (Verilator's Walltime line in ``build/test/build-<bench>.log``) |
+| Mutant copy build, one-line change | under 3 minutes | in the same ``.ci/run``, eight rows at a time: ``tb_fce`` 48 to 63 s, ``tb_cache`` 9 to 40 s, ``tb_tracker`` 18 to 101 s, ``tb_search`` 15 to 48 s, ``tb_parser`` 47 to 142 s, met, ``tb_frag`` 189 to 257 s, missed | ``.ci/run`` (``make mutants-check``) |
 | Line and branch coverage per unit, one full run of the 112 tests then listed | 90% of each in every unit | met in every unit, lowest the update controller at 96.8% of lines and 96.4% of branches, then the flow cache (99.2% of branches) and the fragment table (98.8%), every other unit 100% | ``make coverage`` |
 | Toggle coverage per unit, same run | none | parser 87.0%, hash 98.7%, flow cache 96.6%, miss tracker 99.8%, rule search 99.9%, update controller 99.8%, fragment table 97.7%, registers 98.6%, result arbiter 100%, top level 99.1%, RAM and reset wrappers 82.9% | ``make coverage`` |
 | Functional cover points, same run | every point hit or listed | 107 of 110 hit in the full run, 108 with ``frag_wb_forced`` merged in from a rerun of ``tb_frag``, missed, ``frag_wb_blocked_c`` and ``frag_wb_known_cover`` not hit and listed in ``doc/verification.rst`` | ``make coverage`` |
@@ -306,5 +306,4 @@ Each line is a missed target, a failing test, an unbuilt feature or a known weak
 - Re-own at D is tested only at the top level, because the cache unit testbench's tracker stand-in has no predecessors. Fills ahead of their install (coherence case 5) are checked only through later hits, because the write order is not visible at the ports.
 - In ``cal_regs`` the command valid towards the update controller is not gated by reset. The controller is held in the same reset, so nothing can act on it, but no check covers it.
 - ``syn/synth.py`` run on a unit alone ends with a failure for the missing reset synchronizer flops, which exist only in ``cal_fce``. Its figures are still printed.
-- The aim of building ``tb_fce`` and ``tb_frag`` from a clean tree in under 5 minutes on 8 cores, and a mutant copy in under 3 minutes, has not been checked on 8 free cores. With the CI flags at ``-j 2`` on the shared host, ``tb_fce`` built in 601 s and ``tb_frag`` in 446 s. The verilation of ``tb_frag`` has grown to 166 to 183 s of CPU (24 s when it was last measured), and every mutant copy verilates anew, so no ``tb_frag`` copy can build in 3 minutes until it is cut down. ``tb_cache`` and ``tb_tracker`` copies took up to 331 s and 284 s while those testbenches joined their generated files into a few compile units. They now keep one compile unit a file, and single copies built in 16 s (M07) and 109 s (M12), which has not yet been seen in a whole ``make mutants-check`` (``doc/verification.rst``, Build time and CI run).
-- ``.ci/run`` took 42 minutes in the release run, against the half hour that CI aims at, with ``make mutants-check`` the longest share. It now runs lint, elab and formal beside ``make test``, starts the longest builds, proofs and mutant rows first and runs one mutant row per core, but the whole run has not been timed since. Its steps, run one after the other at two jobs on the shared host, took 83 minutes and 9,708 s of CPU, which on 8 busy cores would be 20 minutes at the least. Until a full run on 8 cores shows otherwise, the CI time stays a miss.
+- ``tb_frag`` misses the build targets. From a clean tree it took 585 s in ``.ci/run`` (target 5 minutes) and its mutant copies 189 to 257 s (target 3 minutes), because Verilator spends 278 s converting it, against 24 s when its build was last split. The cause has not been found. ``tb_fce`` and every other bench meet both targets in the same run.
