@@ -227,8 +227,9 @@ The runs below were made on the machine shared with other builds, at a load of 6
 | ``cal_hash``, first attempt | ``make pnr PNR_DESIGNS=cal_hash NUM_CORES=3`` | detailed routing, initial route finished with 9,611 violations, first repair iteration at 10%, stopped for time 97 minutes into the run | 34,889 cells after synthesis, 1,112 ports, 11,043 um2 core. Clock tree synthesis inserted 48 hold buffers and left setup at +1.3 ps. After global routing: 38,960 instances, 4,668 um2 at 42%, setup -23.9 ps, total negative slack -36.4 ps, hold +19.5 ps, no overflow, 46% of M2, 39% of M3 and 19% of M4 used (flow metrics with global route parasitics) | 97 minutes, 11.2 GB in detailed routing, the initial route alone 53 minutes |
 | ``cal_parser``, its block ``cal_parser_build`` (``PNR_BLOCK=1``) | ``make pnr PNR_DESIGNS=cal_parser NUM_CORES=3`` | detailed routing, 50% of the initial route with 5,834 violations, stopped for time 23 minutes into the run | 12,338 cells after synthesis, 2,352 ports for 2,468 positions on M4 and M5. After global routing: 13,394 instances, 1,442 um2 at 42%, setup +122.9 ps, hold +230.0 ps, total negative slack 0, no overflow but 71% of M2 and M3, 62% of M4 and 51% of M5 used (flow metrics with global route parasitics) | 23 minutes, 2.5 GB in detailed routing |
 | ``cal_parser_build``, first attempt | the same | detailed routing, 24,572 violations after the initial route and 15,948 after the first repair iteration, stopped for time 61 minutes into the run | the same synthesis and global routing as the run before, with hold +138.0 ps after global routing because of the smaller unit insertion delay. Most violations are end-of-line keep-out, short and spacing violations on M2 to M4 | 61 minutes, 3.3 GB in detailed routing |
+| ``cal_parser_walk``, block of the split parser (``PNR_BLOCK=1``), first attempt | ``lay_out`` of ``syn/pnr.py`` for the block alone, with ``NUM_CORES=4`` and ``PNR_BLOCK=1``, target ``generate_abstract`` | finished, fails sign-off on setup at WC | 874 um2 at 41.8%, router violations 4,364 after the initial route, 0 after the sixth iteration, 0 unrouted nets. Setup -66.3 ps (TNS -4,293.8 ps) at WC and +906.9 ps at BC, hold +55.5 ps and +51.5 ps, power 0.859 mW and 1.35 mW. The failing paths run from ``walk_q`` through the last three chain steps to the output ``walk_out``, which carries the 30% output budget of a unit port | about 30 minutes on an otherwise quiet machine |
 
-We stopped the second attempt at ``cal_update_ctrl`` at 02:50 UTC. It could not have finished by the end of the layout window, and with the miss tracker in detailed routing the two runs held 17 GB and less than 4 GB of the machine was left free. After its two attempts the unit stays a miss with the figures above. Its routing demand after global routing is about twice that of the miss tracker on each lower layer, because its key and mask buses bring 5,261 ports into 27,000 instances, so a later run should lower its core utilization. The runs of ``cal_rule_search`` and ``cal_parser`` were started in the last 40 minutes of the layout window and stopped for time at 03:30 UTC. The parser run was its first sub-unit, ``cal_parser_build``, laid out as a block, which put the block power grid and the M5 routing limit through global routing.
+We stopped the second attempt at ``cal_update_ctrl`` for time. It could not have finished by the end of the layout window, and with the miss tracker in detailed routing the two runs held 17 GB and less than 4 GB of the machine was left free. After its two attempts the unit stays a miss with the figures above. Its routing demand after global routing is about twice that of the miss tracker on each lower layer, because its key and mask buses bring 5,261 ports into 27,000 instances, so a later run should lower its core utilization. The runs of ``cal_rule_search`` and ``cal_parser`` were started in the last 40 minutes of the layout window and stopped for time at 03:30 UTC. The parser run was its first sub-unit, ``cal_parser_build``, laid out as a block, which put the block power grid and the M5 routing limit through global routing.
 
 Neither unit run of this release could finish inside the layout window, so we stopped both. The rule search was still in detailed placement after 72 minutes, with clock tree synthesis, pin access and all of detailed routing ahead, and the miss tracker, of the same size, spent 99 minutes in detailed routing alone. The hash run needed 53 minutes for its initial route, and its first repair iteration ran at about the same pace with 9,611 violations to clear. We count each run as the first attempt at its unit, because each showed negative setup slack before routing on a path that needs an RTL change (see Known issues) before a second attempt is worth its two and a half hours. The earlier runs of both units are not counted. We stopped the parser block after its first repair iteration, 21 minutes long, which cleared only 35% of its violations, so it had no prospect of routing before the window closed. We count that run as the first attempt at the block, because its routing demand (71% of M2 and M3 after global routing, with M5 as the top layer of a block) is the failure, and a second attempt needs a lower core utilization for this block in ``syn/config.mk``.
 
@@ -281,6 +282,7 @@ Each line is a missed target, a failing test, an unbuilt feature or a known weak
 - Layout is closed for ``cal_result_arb``, ``cal_regs`` and ``cal_miss_tracker`` only. ``cal_update_ctrl`` missed after two attempts (its best run reached detailed routing). ``cal_rule_search`` and ``cal_hash`` were stopped for time in their first attempts, in detailed placement and in detailed routing, and the first block of ``cal_parser``, ``cal_parser_build``, was stopped for time in detailed routing in its first attempt with 15,948 violations left (see Layout results). ``cal_flow_cache`` splits into two blocks of 23,337 cells and a rest of 34,674 cells, ``cal_parser`` into blocks of 22,751 and 7,270 cells and a rest of 37,636 cells, and ``cal_frag_table`` into two blocks of 24,089 cells and a rest of 32,569 cells, sizes measured after synthesis only. None of the three has been laid out. The stopped ``cal_parser_build`` block belongs to the parser before that split. The signed-off ``cal_regs`` and ``cal_miss_tracker`` have their power pins on M6 under their own M7 wiring, so the top level cannot power them (``PDN-0006`` in the top-level trial) until they are laid out again with ``syn/pdn_unit.tcl``, as must every other unit. The top assembly has been tried on ``cal_result_arb`` alone, so no path between two units has been timed. The gate-level netlist test and the reset check from X of the release rules have not been run on a laid-out netlist.
 - ``cal_rule_search`` sends the read data of its store macros to the update controller on ``search_update_bank_rdata`` without a register. In its layout the macros spread the unit over a 594 um square, and after placement repair that path had -216.0 ps of setup slack at the slow corner, with 950 ps of wire between a macro pin and its first buffer. The unit needs a register on that port, or macros placed next to the port, before its second attempt.
 - The register read of ``cal_hash`` is combinational from ``regs_hash_addr`` to ``hash_regs_rdata``, so a unit run leaves it 40% of the cycle between the two port budgets. Its first layout attempt had +1.3 ps of setup slack on that path after clock tree synthesis and -23.9 ps after global routing, so the read data needs a register in ``cal_hash`` before the second attempt.
+- The parser block ``cal_parser_walk`` ends in three chain steps after its walk register, and the parser registers their result only outside the block. A block port carries the same 30% budget as a unit port, so the layout of the block misses setup at the slow corner by 66.3 ps on those paths (``walk_q`` to ``walk_out``), although the flattened parser has the rest of the cycle for them. The register that takes ``walk_out`` must move into the block, keeping the parser's stages, before a second attempt. ``cal_parser_tail`` and the flow cache and fragment table banks have not been laid out, and the same check of their output paths is still to be made.
 - The platform gives M8 and M9 no wire resistance or capacitance. ``syn/rc_top.tcl`` takes M7's figures for both in the top level's estimates before extraction, which is not a measured figure. Sign-off reads the extracted parasitics, whose rules cover both layers.
 - In the trial of ``cal_parser`` with its sub-unit placed, ``check_power_grid`` found three unconnected M1 rail pieces of about 1.4 um per supply after the grid was built. The flow does not run that check, so a cell placed on such a piece would go unnoticed.
 - The units are placed by a fixed rule (rows in pipeline order, 12 um channels), not by their connections, and the top-level pins only by the unit they belong to. Neither has been tried with the large units.
