@@ -227,7 +227,7 @@ The runs below were made on the machine shared with other builds, at a load of 6
 | ``cal_hash``, first attempt | ``make pnr PNR_DESIGNS=cal_hash NUM_CORES=3`` | detailed routing, initial route finished with 9,611 violations, first repair iteration at 10%, stopped for time 97 minutes into the run | 34,889 cells after synthesis, 1,112 ports, 11,043 um2 core. Clock tree synthesis inserted 48 hold buffers and left setup at +1.3 ps. After global routing: 38,960 instances, 4,668 um2 at 42%, setup -23.9 ps, total negative slack -36.4 ps, hold +19.5 ps, no overflow, 46% of M2, 39% of M3 and 19% of M4 used (flow metrics with global route parasitics) | 97 minutes, 11.2 GB in detailed routing, the initial route alone 53 minutes |
 | ``cal_parser``, its block ``cal_parser_build`` (``PNR_BLOCK=1``) | ``make pnr PNR_DESIGNS=cal_parser NUM_CORES=3`` | detailed routing, 50% of the initial route with 5,834 violations, stopped for time 23 minutes into the run | 12,338 cells after synthesis, 2,352 ports for 2,468 positions on M4 and M5. After global routing: 13,394 instances, 1,442 um2 at 42%, setup +122.9 ps, hold +230.0 ps, total negative slack 0, no overflow but 71% of M2 and M3, 62% of M4 and 51% of M5 used (flow metrics with global route parasitics) | 23 minutes, 2.5 GB in detailed routing |
 | ``cal_parser_build``, first attempt | the same | detailed routing, 24,572 violations after the initial route and 15,948 after the first repair iteration, stopped for time 61 minutes into the run | the same synthesis and global routing as the run before, with hold +138.0 ps after global routing because of the smaller unit insertion delay. Most violations are end-of-line keep-out, short and spacing violations on M2 to M4 | 61 minutes, 3.3 GB in detailed routing |
-| ``cal_parser_walk``, block of the split parser (``PNR_BLOCK=1``), first attempt | ``lay_out`` of ``syn/pnr.py`` for the block alone, with ``NUM_CORES=4`` and ``PNR_BLOCK=1``, target ``generate_abstract`` | finished, fails sign-off on setup at WC | 874 um2 at 41.8%, router violations 4,364 after the initial route, 0 after the sixth iteration, 0 unrouted nets. Setup -66.3 ps (TNS -4,293.8 ps) at WC and +906.9 ps at BC, hold +55.5 ps and +51.5 ps, power 0.859 mW and 1.35 mW. The failing paths run from ``walk_q`` through the last three chain steps to the output ``walk_out``, which carries the 30% output budget of a unit port | about 30 minutes on an otherwise quiet machine |
+| ``cal_parser_walk``, block of the split parser (``PNR_BLOCK=1``), first attempt | the block step of ``make pnr PNR_DESIGNS=cal_parser``, run alone through ``lay_out`` of ``syn/pnr.py`` with ``NUM_CORES=4`` and ``PNR_BLOCK=1`` | finished, fails sign-off on setup at WC | 874 um2 at 41.8%, router violations 4,364 after the initial route, 0 after the sixth iteration, 0 unrouted nets. Setup -66.3 ps (TNS -4,293.8 ps) at WC and +906.9 ps at BC, hold +55.5 ps and +51.5 ps, power 0.859 mW and 1.35 mW. The failing paths run from ``walk_q`` through the last three chain steps to the output ``walk_out``, which carries the 30% output budget of a unit port | about 30 minutes on an otherwise quiet machine |
 
 We stopped the second attempt at ``cal_update_ctrl`` for time. It could not have finished by the end of the layout window, and with the miss tracker in detailed routing the two runs held 17 GB and less than 4 GB of the machine was left free. After its two attempts the unit stays a miss with the figures above. Its routing demand after global routing is about twice that of the miss tracker on each lower layer, because its key and mask buses bring 5,261 ports into 27,000 instances, so a later run should lower its core utilization. The runs of ``cal_rule_search`` and ``cal_parser`` were started in the last 40 minutes of the layout window and stopped for time at 03:30 UTC. The parser run was its first sub-unit, ``cal_parser_build``, laid out as a block, which put the block power grid and the M5 routing limit through global routing.
 
