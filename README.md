@@ -160,30 +160,30 @@ Every figure below names the target that measured it. The test, formal and mutan
 | Functional cover points, same run | every point hit or listed | 107 of 110 hit in the full run, 108 with ``frag_wb_forced`` merged in from a rerun of ``tb_frag``, missed, ``frag_wb_blocked_c`` and ``frag_wb_known_cover`` not hit and listed in ``doc/verification.rst`` | ``make coverage`` |
 | Coherence models | no error | both pass (3.76 million and 1.21 million states) | ``make model`` |
 
-``make synth`` was run on the RTL of this release, the fragment entry reservation included, and meets both targets. Setup is timed with OpenSTA at the slow corner before placement, on data pins only, with the port budgets of ``syn/constraint.sdc``.
+``make synth`` was run on the RTL of this release, the splits of the parser, the flow cache state and the fragment park pool into block modules included, and meets both targets. Setup is timed with OpenSTA at the slow corner before placement, on data pins only, with the port budgets of ``syn/constraint.sdc``.
 
 | Figure | Target | Result | Measured by |
 |---|---|---|---|
 | Flip-flops outside SRAM macros | 40,000 or less | 36,354 | ``make synth`` |
-| Worst setup slack at 384 MHz, slow corner, after synthesis, data pins only | 0 ps or more | +142.5 ps, no failing endpoint | ``make synth`` |
-| Cells and SRAM macros | none | 342,872 cells, 124 macros, no latch | ``make synth`` |
+| Worst setup slack at 384 MHz, slow corner, after synthesis, data pins only | 0 ps or more | +261.3 ps, no failing endpoint | ``make synth`` |
+| Cells and SRAM macros | none | 343,101 cells, 124 macros, no latch | ``make synth`` |
 
 Per unit, from the same ``make synth`` run (worst setup slack of the paths that end in the unit):
 
 | Unit | Cells | Flip-flops | Macros | Worst setup slack |
 |---|---|---|---|---|
-| ``cal_parser`` | 50,525 | 9,194 | 0 | +1,349.5 ps |
-| ``cal_hash`` | 33,727 | 2,819 | 0 | +1,388.3 ps |
-| ``cal_flow_cache`` | 77,984 | 8,505 | 32 | +662.5 ps |
-| ``cal_frag_table`` | 78,563 | 5,129 | 36 | +284.0 ps |
-| ``cal_miss_tracker`` | 31,079 | 5,011 | 0 | +183.9 ps |
-| ``cal_rule_search`` | 35,947 | 2,634 | 56 | +360.2 ps |
-| ``cal_update_ctrl`` | 21,057 | 1,117 | 0 | +603.2 ps |
+| ``cal_parser`` | 50,112 | 9,194 | 0 | +1,267.1 ps |
+| ``cal_hash`` | 33,797 | 2,819 | 0 | +1,394.3 ps |
+| ``cal_flow_cache`` | 77,138 | 8,505 | 32 | +811.3 ps |
+| ``cal_frag_table`` | 78,571 | 5,129 | 36 | +261.3 ps |
+| ``cal_miss_tracker`` | 31,079 | 5,011 | 0 | +473.1 ps |
+| ``cal_rule_search`` | 35,999 | 2,634 | 56 | +617.5 ps |
+| ``cal_update_ctrl`` | 22,250 | 1,117 | 0 | +622.6 ps |
 | ``cal_result_arb`` | 1,545 | 252 | 0 | +1,466.8 ps |
-| ``cal_regs`` | 12,418 | 1,691 | 0 | +142.5 ps |
-| top level (ports, reset synchronizer) | 27 | 2 | 0 | +629.3 ps |
+| ``cal_regs`` | 12,583 | 1,691 | 0 | +392.4 ps |
+| top level (ports, reset synchronizer) | 27 | 2 | 0 | +595.7 ps |
 
-The worst path of the engine starts at the fragment table's state RAM read register and ends in a counter latch of ``cal_regs``. The narrower fragment tag took about 800 flops out of the miss tracker and the result arbiter. The slack leaves about 5% of the cycle for wiring on that path, which only a layout of the engine will show.
+The worst path of the engine starts at the fragment table's state RAM read register and ends in the fragment table. The same register starts the worst path into most other units, and in the run before the splits it ended in a counter latch of ``cal_regs`` at +142.5 ps. The block splits kept every flop, so the difference comes from synthesis rather than from a shorter path, and only a layout of the engine will show the wiring on these paths.
 
 Gate-level results
 ------------------
