@@ -183,12 +183,12 @@ Per unit, from the same ``make synth`` run (worst setup slack of the paths that 
 | ``cal_regs`` | 12,583 | 1,691 | 0 | +392.4 ps |
 | top level (ports, reset synchronizer) | 27 | 2 | 0 | +595.7 ps |
 
-The worst path of the engine starts at the fragment table's state RAM read register and ends in the fragment table. The same register starts the worst path into most other units, and in the run before the splits it ended in a counter latch of ``cal_regs`` at +142.5 ps. The block splits kept every flop, so the difference comes from synthesis rather than from a shorter path, and only a layout of the engine will show the wiring on these paths.
+The worst path of the engine starts at the fragment table's state RAM read register and ends in the fragment table. The same register starts the worst path into most other units, and in the run before the splits it ended in a counter latch of ``cal_regs`` at +142.5 ps. The splits kept the flop count, and we have not compared the two paths. Only a layout of the engine will show the wiring on them.
 
 Gate-level results
 ------------------
 
-``make gls`` runs the netlist of ``make synth`` with behavioural models of the memory macros (``dv/gls/``). Its two halves were run as ``make gls-reset`` and ``make gls-test`` on the netlist whose figures are given under Synthesis. That netlist predates the refusal of a repeated empty fragment range in ``cal_frag_ranges``, the only RTL change made after it.
+``make gls`` runs the netlist of ``make synth`` with behavioural models of the memory macros (``dv/gls/``). Its two halves were run as ``make gls-reset`` and ``make gls-test`` on the netlist of an earlier ``make synth``, before the fragment entry reservation and the block splits, and have not been run on the netlist whose figures are given under Synthesis.
 
 | Check | Rule | Result | Measured by |
 |---|---|---|---|
