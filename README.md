@@ -229,7 +229,7 @@ The runs below were made on the machine shared with other builds, at a load of 6
 | ``cal_parser_build``, first attempt | the same | detailed routing, 24,572 violations after the initial route and 15,948 after the first repair iteration, stopped for time 61 minutes into the run | the same synthesis and global routing as the run before, with hold +138.0 ps after global routing because of the smaller unit insertion delay. Most violations are end-of-line keep-out, short and spacing violations on M2 to M4 | 61 minutes, 3.3 GB in detailed routing |
 | ``cal_parser_walk``, block of the split parser (``PNR_BLOCK=1``), first attempt | the block step of ``make pnr PNR_DESIGNS=cal_parser``, run alone through ``lay_out`` of ``syn/pnr.py`` with ``NUM_CORES=4`` and ``PNR_BLOCK=1`` | finished, fails sign-off on setup at WC | 874 um2 at 41.8%, router violations 4,364 after the initial route, 0 after the sixth iteration, 0 unrouted nets. Setup -66.3 ps (TNS -4,293.8 ps) at WC and +906.9 ps at BC, hold +55.5 ps and +51.5 ps, power 0.859 mW and 1.35 mW. The failing paths run from ``walk_q`` through the last three chain steps to the output ``walk_out``, which carries the 30% output budget of a unit port | about 30 minutes on an otherwise quiet machine |
 
-We stopped the second attempt at ``cal_update_ctrl`` for time. It could not have finished by the end of the layout window, and with the miss tracker in detailed routing the two runs held 17 GB and less than 4 GB of the machine was left free. After its two attempts the unit stays a miss with the figures above. Its routing demand after global routing is about twice that of the miss tracker on each lower layer, because its key and mask buses bring 5,261 ports into 27,000 instances, so a later run should lower its core utilization. The runs of ``cal_rule_search`` and ``cal_parser`` were started in the last 40 minutes of the layout window and stopped for time at 03:30 UTC. The parser run was its first sub-unit, ``cal_parser_build``, laid out as a block, which put the block power grid and the M5 routing limit through global routing.
+We stopped the second attempt at ``cal_update_ctrl`` for time. It could not have finished by the end of the layout window, and with the miss tracker in detailed routing the two runs held 17 GB and less than 4 GB of the machine was left free. After its two attempts the unit stays a miss with the figures above. Its routing demand after global routing is about twice that of the miss tracker on each lower layer, because its key and mask buses bring 5,261 ports into 27,000 instances, so a later run should lower its core utilization. The runs of ``cal_rule_search`` and ``cal_parser`` were started in the last 40 minutes of the layout window and stopped for time. The parser run was its first sub-unit, ``cal_parser_build``, laid out as a block, which put the block power grid and the M5 routing limit through global routing.
 
 Neither unit run of this release could finish inside the layout window, so we stopped both. The rule search was still in detailed placement after 72 minutes, with clock tree synthesis, pin access and all of detailed routing ahead, and the miss tracker, of the same size, spent 99 minutes in detailed routing alone. The hash run needed 53 minutes for its initial route, and its first repair iteration ran at about the same pace with 9,611 violations to clear. We count each run as the first attempt at its unit, because each showed negative setup slack before routing on a path that needs an RTL change (see Known issues) before a second attempt is worth its two and a half hours. The earlier runs of both units are not counted. We stopped the parser block after its first repair iteration, 21 minutes long, which cleared only 35% of its violations, so it had no prospect of routing before the window closed. We count that run as the first attempt at the block, because its routing demand (71% of M2 and M3 after global routing, with M5 as the top layer of a block) is the failure, and a second attempt needs a lower core utilization for this block in ``syn/config.mk``.
 
