@@ -48,6 +48,14 @@ export GDS_ALLOW_EMPTY = fake.*
 export CORE_UTILIZATION = 40
 export PLACE_DENSITY = 0.55
 
+# The key builder in cal_parser_tail and the key and mask buses of cal_update_ctrl need more
+# wiring than the other units. Their global routes used 71% and 68% of M2 at 42% and 45%
+# utilization and the detailed router could not clear them, so both are spread out.
+ifneq ($(filter $(DESIGN_NAME),cal_parser_tail cal_update_ctrl),)
+export CORE_UTILIZATION = 30
+export PLACE_DENSITY = 0.42
+endif
+
 # Some units carry several key and mask buses (cal_update_ctrl has 5,261 ports), more than
 # M4 and M5 have positions for on the edge of the unit at this utilization. Their pins also
 # go on M6 and M7.
