@@ -124,38 +124,43 @@ module cal_frag_decide
   assign decide_head_load = head_load;
   assign decide_load_set = skid_valid_q ? skid_q.set : view_header_s8.set;
 
-  // HEAD RANGE AND AGES
-  // The range end and the age of each way are registered with the head, so that D starts its
-  // checks from flops. An age follows the tick while the head waits. A way that D allocates in
-  // the load cycle is patched into the loading view, and its age restarts.
+  // HEAD RANGE AND EXPIRY
+  // The range end and the expiry of each way are registered with the head, so that D starts
+  // its checks from flops. The expiry follows the tick while the head waits. A way that D
+  // allocates in the load cycle is patched into the loading view, and its age restarts. Every
+  // age is compared before the choice, so that the D outcome only selects a registered bit.
   logic            [FRAG_OFFSET_WIDTH-1:0] load_offset;
   logic            [   FRAG_LEN_WIDTH-1:0] load_length;
   logic            [  FRAG_BYTE_WIDTH-1:0] head_stop_q;
-  cal_frag_ticks_t                         head_age_q;
+  logic            [        FRAG_WAYS-1:0] head_expired_q;
   cal_frag_ticks_t                         load_created;
-  cal_frag_ticks_t                         age_next;
-  logic            [  FRAG_TICK_WIDTH-1:0] fresh_age;
+  logic            [        FRAG_WAYS-1:0] held_expired;
+  logic            [        FRAG_WAYS-1:0] load_expired;
+  logic                                    fresh_expired;
+  logic            [        FRAG_WAYS-1:0] expired_next;
 
-  assign load_offset = skid_valid_q ? skid_q.offset : view_header_s8.offset;
-  assign load_length = skid_valid_q ? skid_q.payload_len : view_header_s8.payload_len;
-  assign load_created = skid_valid_q ? skid_view_q.created : view_created_s8;
-  assign fresh_age = tick_next - tick;
+  assign load_offset   = skid_valid_q ? skid_q.offset : view_header_s8.offset;
+  assign load_length   = skid_valid_q ? skid_q.payload_len : view_header_s8.payload_len;
+  assign load_created  = skid_valid_q ? skid_view_q.created : view_created_s8;
+  assign fresh_expired = frag_expired(tick_next, tick, cfg_frag_timeout);
 
   always_comb begin
     for (int unsigned index = 0; index < FRAG_WAYS; index++) begin
+      held_expired[index] = frag_expired(tick_next, head_view_q.created[index], cfg_frag_timeout);
+      load_expired[index] = frag_expired(tick_next, load_created[index], cfg_frag_timeout);
       if (!head_load) begin
-        age_next[index] = tick_next - head_view_q.created[index];
+        expired_next[index] = held_expired[index];
       end else if (decide_update_d.valid && (decide_update_d.set == decide_load_set)
           && (decide_update_d.way == FRAG_WAY_WIDTH'(index))) begin
-        age_next[index] = fresh_age;
+        expired_next[index] = fresh_expired;
       end else begin
-        age_next[index] = tick_next - load_created[index];
+        expired_next[index] = load_expired[index];
       end
     end
   end
 
   always_ff @(posedge clk) begin
-    head_age_q <= age_next;
+    head_expired_q <= expired_next;
     if (head_load) begin
       head_stop_q <= FRAG_BYTE_WIDTH'({load_offset, 3'b000}) + FRAG_BYTE_WIDTH'(load_length);
     end
@@ -237,8 +242,7 @@ module cal_frag_decide
 
   always_comb begin
     for (int unsigned index = 0; index < FRAG_WAYS; index++) begin
-      way_expired[index] = table_head_valid[index]
-          && (head_age_q[index] > FRAG_TICK_WIDTH'(cfg_frag_timeout));
+      way_expired[index] = table_head_valid[index] && head_expired_q[index];
       way_live[index] = table_head_valid[index] && !way_expired[index];
     end
   end
@@ -337,7 +341,9 @@ module cal_frag_decide
   assign decide_handle_d = head_q.handle;
   assign decide_name_d = head_q.name;
 
-  assign decide_update_d.valid = decide_commit_d && !hit;
+  // A new series is never a direct result, so the allocation is written without the park
+  // lists. That keeps the park bank outputs off the allocation paths to the sweep and views.
+  assign decide_update_d.valid = pop && lookup && !hit && accept && (head_q.is_first || !park_full);
   assign decide_update_d.set = head_q.set;
   assign decide_update_d.way = way;
   assign decide_update_d.created = tick;

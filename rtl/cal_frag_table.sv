@@ -47,13 +47,32 @@ module cal_frag_table
     $error("cal_frag_table needs a power of two from 2 to FRAG_SETS for Sets");
   end
 
+  // CONFIGURATION
+  // The fields used here are registered at the port, so that no path of the unit starts at
+  // the register block. A write reaches the table one cycle after it completes.
+  logic [            15:0] cfg_frag_timeout_q;
+  logic [            15:0] cfg_frag_prescale_q;
+  logic [ACTION_WIDTH-1:0] cfg_exception_action_q;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      cfg_frag_timeout_q     <= CFG_RESET.frag_timeout;
+      cfg_frag_prescale_q    <= CFG_RESET.frag_prescale;
+      cfg_exception_action_q <= CFG_RESET.exception_action;
+    end else begin
+      cfg_frag_timeout_q     <= cfg.frag_timeout;
+      cfg_frag_prescale_q    <= cfg.frag_prescale;
+      cfg_exception_action_q <= cfg.exception_action;
+    end
+  end
+
   // TICKS
   logic [               15:0] prescale_q;
   logic [FRAG_TICK_WIDTH-1:0] tick_q;
   logic [FRAG_TICK_WIDTH-1:0] tick_next;
   logic                       tick_step;
 
-  assign tick_step = prescale_q >= cfg.frag_prescale;
+  assign tick_step = prescale_q >= cfg_frag_prescale_q;
   assign tick_next = tick_step ? tick_q + 1'b1 : tick_q;
 
   always_ff @(posedge clk or negedge rst_n) begin
@@ -230,7 +249,7 @@ module cal_frag_table
     for (int unsigned way = 0; way < FRAG_WAYS; way++) begin
       sweep_expired[way] = sweep_check_q && sweep_check_ways_q[way] && !check_alloc_ways[way]
           && valid_q[{sweep_check_set_q, FRAG_WAY_WIDTH'(way)}]
-          && frag_expired(tick_q, banks_entry[way].created, cfg.frag_timeout);
+          && frag_expired(tick_q, banks_entry[way].created, cfg_frag_timeout_q);
     end
   end
 
@@ -260,7 +279,7 @@ module cal_frag_table
   cal_frag_decide u_decide (
       .clk                   (clk),
       .rst_n                 (rst_n),
-      .cfg_frag_timeout      (cfg.frag_timeout),
+      .cfg_frag_timeout      (cfg_frag_timeout_q),
       .pipe_hold             (pipe_hold),
       .tick                  (tick_q),
       .tick_next             (tick_next),
@@ -417,7 +436,7 @@ module cal_frag_table
   cal_frag_park u_park (
       .clk                    (clk),
       .rst_n                  (rst_n),
-      .cfg_exception_action   (cfg.exception_action),
+      .cfg_exception_action   (cfg_exception_action_q),
       .decide_set_d           (decide_set_d),
       .park_set_parked        (park_set_parked),
       .park_full              (park_full),
@@ -618,7 +637,7 @@ module cal_frag_table
       frag_arb_result_s10.exception = result_rdata.exception;
     end
     if (frag_arb_result_s10.exception != EXC_NONE) begin
-      frag_arb_result_s10.action = cfg.exception_action;
+      frag_arb_result_s10.action = cfg_exception_action_q;
       frag_arb_result_s10.queue  = '0;
     end
   end

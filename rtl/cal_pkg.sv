@@ -256,6 +256,16 @@ package cal_pkg;
     logic [15:0]                         frag_prescale;  // cycles per tick, minus one
   } cal_cfg_t;
 
+  localparam cal_cfg_t CFG_RESET = '{
+      enable: 1'b0,
+      vxlan_port: 16'd4789,
+      port_cfg: '0,
+      default_action: '0,
+      exception_action: '0,
+      frag_timeout: 16'd1000,
+      frag_prescale: 16'd383
+  };
+
   typedef struct packed {
     cal_cmd_e                    cmd;
     cal_key_t                    value;

@@ -57,16 +57,6 @@ module cal_regs
   localparam int unsigned RuleValueLastBits = APB_DATA_WIDTH - RuleValuePadWidth;
   localparam logic [3:0] StrobeAll = 4'b1111;
 
-  localparam cal_cfg_t CfgReset = '{
-      enable: 1'b0,
-      vxlan_port: 16'd4789,
-      port_cfg: '0,
-      default_action: '0,
-      exception_action: '0,
-      frag_timeout: 16'd1000,
-      frag_prescale: 16'd383
-  };
-
   // Access decode
   logic access_q;  // access phase, from the bus of the cycle before
   logic write_access;
@@ -243,7 +233,7 @@ module cal_regs
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      cfg_q <= CfgReset;
+      cfg_q <= CFG_RESET;
     end else begin
       if (local_write && select_ctrl) begin
         cfg_q.enable <= pwdata[CtrlEnableBit];

@@ -38,6 +38,8 @@ module cal_frag_table_sva
     input logic view_lookup_read,
     input logic sweep_read,
     input logic decide_alloc_d,
+    input logic decide_commit,
+    input logic decide_hit,
     input logic decide_state_write_d,
     input logic state_fresh,
     input logic state_forward,
@@ -52,7 +54,8 @@ module cal_frag_table_sva
     input logic [FRAG_WAYS-1:0] head_set_reserved_q,
     input logic [FRAG_TICK_WIDTH-1:0] tick,
     input cal_frag_ticks_t head_created,
-    input cal_frag_ticks_t head_age,
+    input logic [FRAG_WAYS-1:0] head_expired,
+    input logic [15:0] table_frag_timeout,  // registered copy used by the table
     input logic [15:0] cfg_frag_timeout,
     input logic [FRAG_TICK_WIDTH-1:0] decide_created
 );
@@ -66,6 +69,10 @@ module cal_frag_table_sva
   frag_sweep_not_lookup :
   assert property (!(sweep_read && view_lookup_read))
   else $error("%m: sweep read and lookup read in one cycle");
+
+  frag_alloc_is_commit :
+  assert property (decide_alloc_d == (decide_commit && !decide_hit))
+  else $error("%m: allocation differs from a commit without a series hit");
 
   frag_alloc_writes_state :
   assert property (decide_alloc_d |-> decide_state_write_d)
@@ -82,14 +89,21 @@ module cal_frag_table_sva
   logic [FRAG_WAYS-1:0] head_set_valid;
   logic [FRAG_WAYS-1:0] head_set_known;
   logic [FRAG_WAYS-1:0] head_set_reserved;
-  logic [FRAG_WAYS-1:0] head_age_right;
+  logic [FRAG_WAYS-1:0] head_expired_right;
+  logic [15:0] table_frag_timeout_q;
+
+  // The expiry of a head way is compared one cycle before it is used
+  always_ff @(posedge clk) begin
+    table_frag_timeout_q <= table_frag_timeout;
+  end
 
   always_comb begin
     for (int unsigned way = 0; way < FRAG_WAYS; way++) begin
       head_set_valid[way] = valid_q[{decide_set_d, FRAG_WAY_WIDTH'(way)}];
       head_set_known[way] = known_q[{decide_set_d, FRAG_WAY_WIDTH'(way)}];
       head_set_reserved[way] = reserved_q[{decide_set_d, FRAG_WAY_WIDTH'(way)}];
-      head_age_right[way] = head_age[way] == FRAG_TICK_WIDTH'(tick - head_created[way]);
+      head_expired_right[way] = head_expired[way]
+          == frag_expired(tick, head_created[way], table_frag_timeout_q);
     end
   end
 
@@ -125,9 +139,9 @@ module cal_frag_table_sva
   frag_park_known_cover :
   cover property (decide_park_d && known_q[decide_entry_d]);
 
-  frag_head_age :
-  assert property (head_valid |-> (head_age_right == '1))
-  else $error("%m: registered way age differs from the tick and the creation time");
+  frag_head_expired :
+  assert property (head_valid |-> (head_expired_right == '1))
+  else $error("%m: registered way expiry differs from the tick and the creation time");
 
   // WRITE-BACKS
   frag_wb_bound :
@@ -403,6 +417,8 @@ bind cal_frag_table cal_frag_table_sva u_cal_frag_table_sva (
     .view_lookup_read       (view_lookup_read),
     .sweep_read             (sweep_read),
     .decide_alloc_d         (decide_update_d.valid),
+    .decide_commit          (u_decide.decide_commit_d),
+    .decide_hit             (u_decide.hit),
     .decide_state_write_d   (decide_state_write_d),
     .state_fresh            (u_decide.state_fresh_q),
     .state_forward          (u_decide.state_forward),
@@ -417,7 +433,8 @@ bind cal_frag_table cal_frag_table_sva u_cal_frag_table_sva (
     .head_set_reserved_q    (head_set_reserved_q),
     .tick                   (tick_q),
     .head_created           (u_decide.head_view_q.created),
-    .head_age               (u_decide.head_age_q),
+    .head_expired           (u_decide.head_expired_q),
+    .table_frag_timeout     (cfg_frag_timeout_q),
     .cfg_frag_timeout       (cfg.frag_timeout),
     .decide_created         (decide_update_d.created)
 );
