@@ -286,12 +286,14 @@ Fragment table
      - 256 x 4
      - valid, result known, complete, reserved
    * - Head flops
-     - 4 x 20 and 17
-     - valid, result known, reserved and age of each way of the head set, end of the head's byte range
+     - 4 x 4 and 17
+     - valid, result known, reserved and expired bit of each way of the head set, end of the head's byte range
 
 We use register files for all three words because their write port takes the writes decided at D in the same cycle, so no write waits behind a lookup and no write queue is needed. For the result word it also lets write-backs and parser codes write while releases and direct results read. A lookup reads the four keys of its set from S7, and S8 compares them. The state RAM is read one cycle before a header enters the D head, for the way that S8 or the skid matched, so the state of the head is held in one register only.
 
-D decides from flops. When a header enters the head, the valid, known and reserved bits of its set, the age of each way of the set and the end of its byte range are registered with it. The bits and ages are loaded as they will be after the load cycle, so an allocation, free or timeout decided in that cycle is already in them, and the ages count on while the header waits. The ranges are checked against the stored state and against an empty state at once, and the series hit then picks one outcome. A first fragment can draw only the set and range exceptions, so its bypass and write-back tag leave out the park checks. With this the set select, the age subtraction and the series hit stay off the path from the head register through the bypass and the cache's pop into the result RAM, the park pool and the pipeline hold. The park pool finds its next candidate and its next timed-out candidate from flops and lets the free read port choose between them, so the release address does not wait for the port arbitration either.
+D decides from flops. When a header enters the head, the valid, known and reserved bits of its set, whether each way of the set has expired and the end of its byte range are registered with it. The bits are loaded as they will be after the load cycle, so an allocation, free or timeout decided in that cycle is already in them. The age of every way is compared with the timeout in the cycle before, once for each view that the head may load. While the header waits, its expired bits follow the tick and are compared again in every cycle. The ranges are checked against the stored state and against an empty state at once, and the series hit then picks one outcome. A first fragment can draw only the set and range exceptions, so its bypass and write-back tag leave out the park checks. With this the set select, the age subtraction and compare and the series hit stay off the path from the head register through the bypass and the cache's pop into the result RAM, the park pool and the pipeline hold. The park pool finds its next candidate and its next timed-out candidate from flops and lets the free read port choose between them, so the release address does not wait for the port arbitration either.
+
+The table registers the three configuration fields that it uses (``FRAG_TIMEOUT``, ``FRAG_PRESCALE`` and ``EXCEPTION_ACTION``) at its input, so no path runs from ``cal_regs`` into D. A write reaches the tick, the sweep and the result actions one cycle after it completes, and the head expiry one cycle later. The specification ties no cycle to these writes, and a header accepted after an ``EXCEPTION_ACTION`` write reaches S10 ten cycles later at the earliest, so the added cycle cannot be seen. An allocation is decided without the park lists, because a new series never takes a direct result, and so the bank outputs stay off the paths from D into the sweep check and the views.
 
 A few hazards are closed without queues:
 

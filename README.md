@@ -303,7 +303,7 @@ Each line is a missed target, a failing test, an unbuilt feature or a known weak
 - ``cal_rule_search`` now registers the rule store rows that it sends to the update controller, so ``search_update_bank_rdata``, which missed setup by 216 ps after placement repair in the first layout of the unit, starts at a flop, and the update controller takes the rows one cycle later. ``python3 syn/synth.py --top cal_rule_search --list rtl/cal_fce.f`` gives 40,560 cells, 4,116 flops and +758.3 ps before placement. The unit is now 560 cells past the 40,000 that one layout run handles here, and the register added 1,482 flops. ``search_update_mask_rdata``, ``search_update_act_rdata`` and ``search_arb_act_data`` still leave straight from their macros and have been timed before placement only (+1,515.1 ps to +1,604.8 ps, the same margin the store rows had before they failed after placement). ``search_arb_act_data`` cannot take a register without lengthening the hit latency.
 - The register read of ``cal_hash`` now comes from a register loaded in the setup phase of the APB transfer, so no port path ends at its read data, and reads keep one wait state. ``make synth SYN_TOP=cal_hash`` gives +522.2 ps, against +351.6 ps before. Its worst path is now the cache set hash from ``parser_result_s7`` to ``hash_cache_set_s7``, an input-to-output path that keeps 40% of the cycle in a unit run. The read path lost about 375 ps between synthesis and global routing in the first attempt, so the set hashes may come to about +150 ps after layout. The unit has not been laid out again.
 - The parser blocks now register their outputs inside them (the S3 and S6 walk registers in ``cal_parser_walk``, the S7 result register in ``cal_parser_tail``). The first layout of ``cal_parser_walk``, with the walk register outside, missed setup at the slow corner by 66.3 ps on ``walk_q`` to ``walk_out``, and the second signed off with +242.9 ps. ``cal_parser_tail`` has not been laid out.
-- ``cal_frag_table`` misses setup before placement on its unit inputs: with ``cal_frag_park_bank`` linked in and ``syn/constraint.sdc``, 772 paths from the configuration input ``cfg`` fail, the worst by 462.5 ps (434.6 ps on the RTL before the park bank change). The path runs from the timeout configuration through the way choice at D and an unbuffered inverter of high fanout, through the bank's tail lookup, to a slot's valid flop. The configuration needs a register inside the unit before the unit is laid out. The unit's input-to-output paths have +12.1 ps before placement, which is thin.
+- ``cal_frag_table`` now registers ``FRAG_TIMEOUT``, ``FRAG_PRESCALE`` and ``EXCEPTION_ACTION`` at its input, compares the way ages with the timeout in the cycle before D, and decides an allocation without the park lists. Before the change, ``python3 syn/pnr.py --target synth --cores 2 --work build/pnr_sizes cal_frag_table`` gave -493.1 ps (TNS -17,733.6 ps) for the rest of the unit, on a path from ``cfg`` (``FRAG_TIMEOUT``) through the age compare, the way choice at D and an unbuffered inverter of high fanout to the search start of a park bank. Its only input-to-output paths ran from ``cfg`` to ``frag_cache_tag_d`` (+10.9 ps), ``frag_cache_tag_valid_d``, ``frag_cache_bypass_d`` and ``frag_arb_result_s10``, and the new register now ends each of them. The worst path that did not start at ``cfg`` ran from one park bank's output through the allocation at D and the sweep check into the other bank (+132.4 ps in the 40% of the cycle between two block port budgets). The changed RTL has not been through that command yet, so its slack before placement is not known, and the unit has not been laid out.
 - The platform gives M8 and M9 no wire resistance or capacitance. ``syn/rc_top.tcl`` takes M7's figures for both in the top level's estimates before extraction, which is not a measured figure. Sign-off reads the extracted parasitics, whose rules cover both layers.
 - In the trial of ``cal_parser`` with its sub-unit placed, ``check_power_grid`` found three unconnected M1 rail pieces of about 1.4 um per supply after the grid was built. ``syn/pdn_unit.tcl`` now removes row pieces that no strap pair crosses, which would remove such pieces, but the parser case was not run again and no unit with blocks has been through a finished layout. The flow does not run that check, so a cell placed on such a piece would go unnoticed.
 - The units are placed by a fixed rule (rows in pipeline order, 12 um channels), not by their connections, and the top-level pins only by the unit they belong to. Neither has been tried with the large units.
