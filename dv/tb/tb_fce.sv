@@ -645,6 +645,8 @@ module tb_fce;
   `CAL_TESTS(cal_tests_reset_access, cal_tests_reset, "tests/cal_test_reset_access.svh")
   `CAL_TESTS(cal_tests_relocate, cal_tests_common, "tests/cal_test_relocate.svh")
   `CAL_TESTS(cal_tests_frag_wb, cal_tests_frag, "tests/cal_test_frag_wb.svh")
+  `CAL_TESTS(cal_tests_registers, cal_tests_profiles, "tests/cal_test_registers.svh")
+  `CAL_TESTS(cal_tests_reset_frag, cal_tests_frag, "tests/cal_test_reset_frag.svh")
 
   initial begin
     int seed;
@@ -720,6 +722,10 @@ module tb_fce;
       "relocate": `CAL_RUN(cal_tests_relocate, test_relocate)
       "frag_wb_blocked": `CAL_RUN(cal_tests_frag_wb, test_frag_wb_blocked)
       "frag_second_first": `CAL_RUN(cal_tests_frag_wb, test_frag_second_first)
+      "register_map": `CAL_RUN(cal_tests_registers, test_register_map)
+      "enable_gate": `CAL_RUN(cal_tests_registers, test_enable_gate)
+      "rss_commit_traffic": `CAL_RUN(cal_tests_registers, test_rss_commit_traffic)
+      "reset_frag": `CAL_RUN(cal_tests_reset_frag, test_reset_frag)
       default: $fatal(1, "unknown test %s", test_name);
     endcase
     finish_test();
