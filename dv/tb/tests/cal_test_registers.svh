@@ -129,13 +129,18 @@ task automatic test_register_map();
   read_all_words();
 
   // Reserved bits read zero, with all ones, random data and zeros written
-  foreach (register_words[index]) reg_set(register_words[index], 32'hFFFF_FFFF);
-  read_all_words();
-  foreach (register_words[index]) reg_set(register_words[index], $urandom());
-  read_all_words();
-  foreach (register_words[index]) reg_set(register_words[index], 32'h0);
-  read_all_words();
-  foreach (register_words[index]) reg_set(register_words[index], $urandom());
+  for (int pass = 0; pass < 4; pass++) begin
+    foreach (register_words[index]) begin
+      logic [31:0] data;
+      data = $urandom();
+      if (pass == 0) data = 32'hFFFF_FFFF;
+      if (pass == 2) data = 32'h0;
+      reg_write(register_words[index], data, error);
+      check(!error, $sformatf("write 0x%03h refused while disabled and empty",
+                              register_words[index]));
+    end
+    read_all_words();
+  end
 
   // Partial strobes and writes to read-only registers change nothing
   foreach (register_words[index]) begin
@@ -346,6 +351,8 @@ task automatic test_enable_gate();
   bit         traffic_on;
   bit         traffic_running;
   int         held_rounds;
+  int         key_refused;
+  bit         error;
   for (int index = 0; index < 48; index++) flows.push_back(random_frame(30, 50));
   setup_engine();
   load_masks(4);
@@ -357,6 +364,7 @@ task automatic test_enable_gate();
   gate_ready_checks = 0;
   gate_same_cycle = 0;
   held_rounds = 0;
+  key_refused = 0;
   fork
     gate_watcher();
   join_none
@@ -384,9 +392,15 @@ task automatic test_enable_gate();
     join_none
     wait_cycles(50 + $urandom_range(60));
 
-    // Disable under traffic, with the result port held in every fourth round
+    // Disable under traffic, with the result port held in every fourth round. A cache key
+    // write right after it must be refused while headers are still open.
     if (round % 4 == 2) u_res.set_hold(1'b1);
     reg_set(REG_CTRL, 32'h0);
+    if (round % 4 == 3) begin
+      reg_write(REG_CACHE_KEY0 + 12'(4 * $urandom_range(CACHE_KEY_WORDS - 1)), $urandom(), error);
+      if (!error) check(model.outstanding == 0, "cache key write taken with headers open");
+      else key_refused++;
+    end
     wait_cycles(20 + $urandom_range(80));
     if (round % 4 == 2) begin
       if (res_valid) held_rounds++;
@@ -405,6 +419,14 @@ task automatic test_enable_gate();
     check(hdr_valid && !hdr_ready, "no header waiting while disabled");
     check_counters($sformatf("gate_round%0d", round), 1'b1);
 
+    // Once empty, a new cache key is taken and every flow must miss again
+    if (round % 4 == 3) begin
+      for (int word = 0; word < CACHE_KEY_WORDS; word++) begin
+        reg_write(REG_CACHE_KEY0 + 12'(4 * word), $urandom(), error);
+        check(!error, $sformatf("cache key word %0d refused while disabled and empty", word));
+      end
+    end
+
     reg_set(REG_CTRL, 32'h1);
     wait_cycles(30 + $urandom_range(30));
     traffic_on = 1'b0;
@@ -418,6 +440,8 @@ task automatic test_enable_gate();
   measure("gate_ready_checks", $sformatf("%0d", gate_ready_checks));
   measure("gate_accept_in_write_cycle", $sformatf("%0d", gate_same_cycle));
   measure("gate_held_rounds", $sformatf("%0d", held_rounds));
+  measure("gate_cache_key_refused", $sformatf("%0d", key_refused));
+  check(key_refused > 0, "no cache key write was refused with headers open");
   check(gate_same_cycle > 0, "no header was accepted in the cycle of a CTRL.enable clear");
   check(held_rounds > 0, "no disable met a held result");
 endtask
