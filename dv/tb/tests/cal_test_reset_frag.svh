@@ -76,17 +76,20 @@ task automatic test_reset_frag();
     if (round % 3 == 2) u_res.set_hold(1'b1);
     else u_res.set_ready_percent(round % 3 == 1 ? 60 : 100);
     for (int index = 0; index < 6; index++) begin
-      frag_datagram_t datagram;
-      datagram = frag_split(flows[$urandom_range(flows.size()-1)], 1'b0, 0, 4);
-      frag_send(datagram, 1, 0);
-      frag_send(datagram, 2, $urandom_range(3));
-      if (index % 2 == 0) frag_send(datagram, 0, 0);
-      send_frame(flows[$urandom_range(flows.size()-1)], 0, 0);
-      datagrams.push_back(datagram);
+      datagrams.push_back(frag_split(flows[$urandom_range(flows.size()-1)], 1'b0, 0, 4));
     end
     fork
-      for (int packet = 0; packet < 200; packet++)
-      send_frame(flows[$urandom_range(flows.size()-1)], $urandom_range(1), $urandom_range(1));
+      begin
+        foreach (datagrams[index]) begin
+          frag_send(datagrams[index], 1, 0);
+          frag_send(datagrams[index], 2, $urandom_range(3));
+          if (index % 2 == 0) frag_send(datagrams[index], 0, 0);
+          send_frame(flows[$urandom_range(flows.size()-1)], 0, 0);
+        end
+        for (int packet = 0; packet < 200; packet++) begin
+          send_frame(flows[$urandom_range(flows.size()-1)], $urandom_range(1), $urandom_range(1));
+        end
+      end
     join_none
     wait_cycles(40 + $urandom_range(60));
     check(model.frag.open_waits() > 0, "no fragment waiting when reset fell");
