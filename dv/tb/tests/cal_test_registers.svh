@@ -327,6 +327,8 @@ endtask
 
 // ACCEPTANCE GATED BY CTRL.ENABLE
 bit     gate_watch;
+bit     gate_traffic_on;  // a member, because a forked process gets a copy of a local it only reads
+bit     gate_traffic_running;
 longint gate_ready_checks;
 longint gate_same_cycle;
 
@@ -348,8 +350,6 @@ endtask
 
 task automatic test_enable_gate();
   cal_frame_t flows[$];
-  bit         traffic_on;
-  bit         traffic_running;
   int         held_rounds;
   int         key_refused;
   bit         error;
@@ -371,8 +371,8 @@ task automatic test_enable_gate();
 
   for (int round = 0; round < 16; round++) begin
     int waited;
-    traffic_on = 1'b1;
-    traffic_running = 1'b1;
+    gate_traffic_on = 1'b1;
+    gate_traffic_running = 1'b1;
     case (round % 4)
       0: u_res.set_ready_percent(100);
       1: u_res.set_ready_percent(70);
@@ -381,13 +381,13 @@ task automatic test_enable_gate();
     endcase
     fork
       begin
-        while (traffic_on) begin
+        while (gate_traffic_on) begin
           int gap;
           gap = 0;
           if (round % 2 == 1) gap = $urandom_range(2);
           send_frame(flows[$urandom_range(flows.size()-1)], $urandom_range(NUM_PORTS - 1), gap);
         end
-        traffic_running = 1'b0;
+        gate_traffic_running = 1'b0;
       end
     join_none
     wait_cycles(50 + $urandom_range(60));
@@ -429,8 +429,8 @@ task automatic test_enable_gate();
 
     reg_set(REG_CTRL, 32'h1);
     wait_cycles(30 + $urandom_range(30));
-    traffic_on = 1'b0;
-    while (traffic_running) @(posedge clk);
+    gate_traffic_on = 1'b0;
+    while (gate_traffic_running) @(posedge clk);
     drain();
   end
   gate_watch = 1'b0;

@@ -48,7 +48,9 @@ task automatic test_reset_frag();
   cal_frame_t     flows    [$];
   frag_datagram_t datagrams[$];
   bit             error;
+  int             waiting_at_reset;
   reset_frag_setup(1'b1);
+  waiting_at_reset = 0;
   for (int index = 0; index < 32; index++) flows.push_back(random_frame(40, 60));
   frag_rules(flows, 32);
 
@@ -93,6 +95,7 @@ task automatic test_reset_frag();
     join_none
     wait_cycles(40 + $urandom_range(60));
     check(model.frag.open_waits() > 0, "no fragment waiting when reset fell");
+    waiting_at_reset += model.frag.open_waits();
     handle_base = 2048;
     if (free_handles.size() != 0) handle_base = (free_handles[0] + 2048) % NumHandles;
     reset_frag_pulse(handle_base);
@@ -127,5 +130,6 @@ task automatic test_reset_frag();
     check_counters($sformatf("reset_frag_round%0d", round), 1'b1);
     check(model.counts[COUNT_EVICT] > 0, "the crowded set evicted nothing in the model");
   end
+  measure("reset_frag_waiting_at_reset", $sformatf("%0d", waiting_at_reset));
   frag_report();
 endtask
