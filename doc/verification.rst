@@ -502,7 +502,7 @@ Every test runs ``tb_fce`` with a fixed seed from ``dv/tests.list``, from random
      - Twenty-four rounds of six datagrams in which two first fragments of one series follow a parked piece of it, 0 to 3 cycles apart: clean and clean, clean and coded, coded and clean, clean and empty, empty and clean, coded and empty. Half the flows are warm, so a clean first fragment can hit and write back within a few cycles of the second one's D. The second first fragment must get ``FRAG_OVERLAP``, and the parked piece and the last piece the first one's result. The test fails if a write-back is ever written into a series whose result is already known (``frag_wb_known_cover``).
      - ``frag_wb_known_cycles``, ``frag_second_pairs``
    * - ``register_map``
-     - Every mapped word is read after reset and after each step below, and compared with the model. Unmapped and unaligned addresses (the holes at 0x034 and 0x068, 0x22C, 0x248, past the counters, and byte addresses such as 0x001 and 0x23E) complete with ``pslverr`` and read zero. Every read-write word takes all ones, random data and zeros while the engine is disabled and empty, and reads back with its unlisted bits zero. Partial strobes on every word and on ``CTRL``, ``RSS_CTRL`` and ``RULE_CMD``, and writes to ``ID``, ``STATUS``, ``RULE_STATUS`` and ``UPDATE_CYCLES``, are refused and change nothing. ``RSS_CTRL`` commits only with bit 0 set, and ``CTRL`` keeps only its enable bit. Then every command status in order: ``BAD_COMMAND`` (also with the upper bits of ``RULE_CMD`` set), ``INDEX_FREE``, ``INDEX_USED`` ahead of ``DUPLICATE``, a duplicate that differs only outside the group mask, the same value in another group, ``GROUP_BUSY`` and a mask write to an empty group. A code 0, a mask write and a delete while an insert is in flight get ``BUSY`` with ``STATUS.update_busy`` high, and staging written after the update point goes to the next command. A group takes a new mask once its last rule is deleted and the next insert uses it. A refused shadow write leaves ``RULE_STATUS``. Six counters preloaded just below 2^64 wrap. Traffic after each step shows that refused commands stored nothing.
+     - Every mapped word is read after reset and after each step below, and compared with the model. Unmapped and unaligned addresses (the holes at 0x034 and 0x068, 0x22C, 0x248, past the counters, and byte addresses such as 0x001 and 0x23E) complete with ``pslverr`` and read zero. Every read-write word takes all ones, random data and zeros while the engine is disabled and empty, and reads back with its unlisted bits zero. Partial strobes on every word and on ``CTRL``, ``RSS_CTRL`` and ``RULE_CMD``, and writes to ``ID``, ``STATUS``, ``RULE_STATUS`` and ``UPDATE_CYCLES``, are refused and change nothing. ``RSS_CTRL`` commits only with bit 0 set, and ``CTRL`` keeps only its enable bit. Then every command status in order: ``BAD_COMMAND`` (also with the upper bits of ``RULE_CMD`` set), ``INDEX_FREE``, ``INDEX_USED`` ahead of ``DUPLICATE``, a duplicate that differs only outside the group mask, the same value in another group, ``GROUP_BUSY`` and a mask write to an empty group. A code 0, a mask write and a delete while an insert is in flight get ``BUSY`` with ``STATUS.update_busy`` high, and staging written after the update point goes to the next command. A group takes a new mask once its last rule is deleted and the next insert uses it. A refused shadow write leaves ``RULE_STATUS``. ``HEADER``, ``RESULT``, ``EXCEPTION`` and ``HIT``, preloaded a few events below 2^64, must wrap, and every counter must equal the model after the drain. Traffic after each step shows that refused commands stored nothing.
      - ``register_busy_commands``
    * - ``enable_gate``
      - Sixteen rounds of traffic on all four ports, with ``res_ready`` at 100%, 70% or 40% or held across the disable. ``CTRL.enable`` is cleared while headers arrive. A watcher checks in every cycle after the clear that ``hdr_ready`` is low. The headers accepted up to the write cycle must all leave, ``STATUS.engine_empty`` must rise with a header still offered, and the counters, ``STALL`` included, must equal the model before the engine is enabled again. The test fails unless a header was accepted in the cycle of a clear and a held result met a clear.
@@ -513,6 +513,8 @@ Every test runs ``tb_fce`` with a fixed seed from ``dv/tests.list``, from random
    * - ``reset_frag``
      - Six resets at a random point of a cycle while series have parked pieces and first fragments in flight, under results flowing, at 60% ``res_ready`` or with the result port held. Before every second reset a new cache hash key and a new active and shadow RSS copy are written. A ``STATUS`` read and an ``RSS_TABLE31`` read are put on the bus during reset and must return reset values in the first accesses after it. After the reset no RSS copy is loaded, so queues come from the reset copy, and six flows that share one cache set under the reset key must evict as the model does. The same datagrams are then sent again, parked pieces first, and must be handled as new series. A result for a handle from before the reset is an error.
      -
+
+The four tests above from ``register_map`` to ``reset_frag`` were added after the release run of Status below. They were run alone with ``make test TESTS='^fce_(register_map|enable_gate|rss_commit_traffic|reset_frag)$'``. ``register_map``, ``rss_commit_traffic`` and ``reset_frag`` passed (6,764, 54,720 and 55,352 checks). In ``rss_commit_traffic`` 34 of the 40 commits completed in a cycle with an acceptance and 74 shadow writes were refused, and in ``reset_frag`` 49 fragments were waiting on their series when the six resets fell. ``enable_gate`` fails and is listed in ``dv/known_failures.txt``. Every other check of it held (a header accepted in the cycle of the clear in 10 rounds, a held result in 4, a refused cache key write in 4), but ``STALL`` read 5 below the model in every round while the header waited, and equal to it after the final drain.
 
 The two cover points that these tests check are counted by their checkers in ``cal_cover_count_pkg``, because a test cannot read the coverage data file.
 
