@@ -514,7 +514,7 @@ Every test runs ``tb_fce`` with a fixed seed from ``dv/tests.list``, from random
      - Six resets at a random point of a cycle while series have parked pieces and first fragments in flight, under results flowing, at 60% ``res_ready`` or with the result port held. Before every second reset a new cache hash key and a new active and shadow RSS copy are written. A ``STATUS`` read and an ``RSS_TABLE31`` read are put on the bus during reset and must return reset values in the first accesses after it. After the reset no RSS copy is loaded, so queues come from the reset copy, and six flows that share one cache set under the reset key must evict as the model does. The same datagrams are then sent again, parked pieces first, and must be handled as new series. A result for a handle from before the reset is an error.
      -
 
-The four tests above from ``register_map`` to ``reset_frag`` were added after the release run of Status below. They were run alone with ``make test TESTS='^fce_(register_map|enable_gate|rss_commit_traffic|reset_frag)$'``. ``register_map``, ``rss_commit_traffic`` and ``reset_frag`` passed (6,764, 54,720 and 55,352 checks). In ``rss_commit_traffic`` 34 of the 40 commits completed in a cycle with an acceptance and 74 shadow writes were refused, and in ``reset_frag`` 49 fragments were waiting on their series when the six resets fell. ``enable_gate`` fails and is listed in ``dv/known_failures.txt``. Every other check of it held (a header accepted in the cycle of the clear in 10 rounds, a held result in 4, a refused cache key write in 4), but ``STALL`` read 5 below the model in every round while the header waited, and equal to it after the final drain.
+The four tests above from ``register_map`` to ``reset_frag`` were added after the release run of Status below. They were run alone with ``make test TESTS='^fce_(register_map|enable_gate|rss_commit_traffic|reset_frag)$'``. ``register_map``, ``rss_commit_traffic`` and ``reset_frag`` passed (6,764, 54,720 and 55,352 checks). In ``rss_commit_traffic`` 34 of the 40 commits completed in a cycle with an acceptance and 74 shadow writes were refused, and in ``reset_frag`` 49 fragments were waiting on their series when the six resets fell. ``enable_gate`` first failed. ``STALL`` read 5 below the model in every round while the header waited, and equal to it after the final drain. The read check of each low word at its completion had passed, and the difference came from the testbench, whose counter check compared the 64-bit value read with the model's count after the high-word read, while a waiting header kept counting. The check now takes the model's count at each low-word read, and ``make test`` of the eight counter, register and reset tests (``fce_enable_gate``, ``fce_register_map``, ``fce_reset``, ``fce_profiles`` and the four ``fce_counters`` tests) passed with it. In the passing run a header was accepted in the cycle of the clear in 10 rounds, a result was held in 4 and a cache key write was refused in 4.
 
 The two cover points that these tests check are counted by their checkers in ``cal_cover_count_pkg``, because a test cannot read the coverage data file.
 

@@ -222,6 +222,7 @@ package cal_model_pkg;
     // Counters and occupancy
     longint unsigned counts[NUM_COUNTERS];
     logic [31:0] count_latch[NUM_COUNTERS];  // high word copied by a low-word read
+    longint unsigned count_read[NUM_COUNTERS];  // whole count seen by the last low-word read
     bit latch_known[NUM_COUNTERS];
     bit count_known[NUM_COUNTERS];  // port counter that the model follows exactly
     bit [NUM_COUNTERS-1:0] cycle_events;  // port events of the current cycle
@@ -299,6 +300,7 @@ package cal_model_pkg;
       foreach (counts[index]) begin
         counts[index] = 0;
         count_latch[index] = '0;
+        count_read[index] = 0;
         latch_known[index] = 1'b1;
         count_known[index] = 1'b1;
         lost_events[index] = 0;
@@ -752,6 +754,7 @@ package cal_model_pkg;
       reset_tail = 1'b0;
       if (counter_word(addr, counter, high) && !high) begin
         count_latch[counter] = counts[counter][63:32];
+        count_read[counter] = counts[counter];
         latch_known[counter] = counter_exact(counter);
       end
     endfunction

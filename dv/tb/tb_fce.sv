@@ -584,7 +584,8 @@ module tb_fce;
   endtask
 
   // Compares the counters with the model after a drain. Cache counts are exact only when
-  // no update was in flight.
+  // no update was in flight. Each count is the model's at its low-word read, because STALL
+  // keeps counting through the reads while a header waits.
   task automatic check_counters(input string phase, input bit cache_exact);
     longint unsigned counts[NUM_COUNTERS];
     read_counters(counts);
@@ -592,12 +593,12 @@ module tb_fce;
       if (index == COUNT_HEADER || index == COUNT_RESULT || index == COUNT_EXCEPTION ||
           index == COUNT_STALL || index == COUNT_FRAG_TIMEOUT || (cache_exact && (index == COUNT_HIT || index == COUNT_MISS ||
           index == COUNT_FILL || index == COUNT_EVICT || index == COUNT_SEARCH))) begin
-        check(counts[index] == model.counts[index], $sformatf(
+        check(counts[index] == model.count_read[index], $sformatf(
               "%s: %s %0d, model %0d",
               phase,
               cal_counter_e'(index),
               counts[index],
-              model.counts[index]
+              model.count_read[index]
               ));
       end
     end

@@ -327,7 +327,6 @@ Each line is a missed target, a failing test, an unbuilt feature or a known weak
 - A flow that keeps merging into a miss entry in every cycle in which its chain would empty keeps that entry from requesting its fill while no update runs. Results stay correct and leave through the chain, but the way stays pending.
 - While an update is in flight MISS counts re-owned ways and FILL leaves out dropped and discarded fills. The specification leaves counts open during an update, and the model bounds MERGE only by HIT.
 - Re-own at D is tested only at the top level, because the cache unit testbench's tracker stand-in has no predecessors. Fills ahead of their install (coherence case 5) are checked only through later hits, because the write order is not visible at the ports.
-- ``fce_enable_gate`` fails. While a header waits with ``CTRL.enable`` clear, ``COUNTER11`` (``STALL``) reads 5 below the cycles with ``hdr_valid`` high and ``hdr_ready`` low since the last clear, in all 16 rounds, and equals that count again once the stall has ended and the engine has drained. ``doc/interface.rst`` asks for the count at the start of the cycle in which the low-word read completes. The other counter tests keep a stall running from before their last clear or write, so they cannot see a count that trails its events by a fixed number of cycles.
 - In ``cal_regs`` the command valid towards the update controller is not gated by reset. The controller is held in the same reset, so nothing can act on it, but no check covers it.
 - ``syn/synth.py`` run on a unit alone ends with a failure for the missing reset synchronizer flops, which exist only in ``cal_fce``. Its figures are still printed.
 - The clean build of ``tb_fce`` missed its 5-minute target in both ``.ci/run`` runs of this tree, at 305 s and 348 s, with ``make synth`` and in the first run a layout running beside CI, against 278 s before the tests added since. Mutant copies of ``tb_parser`` took 193 to 218 s and 204 to 252 s in the same runs, against the 3-minute target and 47 to 142 s before the parser's block registers moved. Neither was measured on a quiet machine.
