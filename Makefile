@@ -35,6 +35,13 @@ sources_of = $(if $(wildcard rtl/$(1).f),$(call lint_prelude,rtl/$(1).f) -f rtl/
 # dv/<tb>.f lists the testbench sources and names the top with --top-module.
 SIM_BUILD_JOBS ?= $(JOBS)
 SIM_FLAGS := --binary --timing --assert -Wno-fatal --x-assign unique --x-initial unique
+
+# Every generated file is a compile unit of its own, so that a mutant copy compiles again only
+# the files that its change reaches. Generated functions are cut at 2,000 statements where
+# Verilator can cut them, because gcc takes far longer on one large function than on the same
+# code in pieces.
+SIM_FLAGS += --output-groups 0 --output-split 8000 --output-split-cfuncs 2000
+
 TEST_TIMEOUT ?= 900
 TESTS ?=
 

@@ -1,9 +1,4 @@
 --top-module tb_cache
-// One compile unit a generated file, so that a mutant copy compiles again only the files
-// that its change reaches, with the splits of tb_fce.f
---output-groups 0
---output-split 8000
---output-split-cfuncs 2000
 rtl/cal_pkg.sv
 rtl/cal_sram_sp.sv
 -f rtl/cal_cache.f

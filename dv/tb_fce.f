@@ -1,10 +1,4 @@
 --top-module tb_fce
-// One compile unit a generated file, so that a mutant copy recompiles only the files it changes
---output-groups 0
-// No generated function above 2,000 statements, because gcc takes far longer on one large
-// function than on the same code in pieces
---output-split 8000
---output-split-cfuncs 2000
 +incdir+dv/model
 +incdir+dv/tb
 -f rtl/cal_fce.f

@@ -1,9 +1,4 @@
 --top-module tb_frag
-// One compile unit a generated file, and no generated function above 2,000 statements, as in
-// tb_fce.f
---output-groups 0
---output-split 8000
---output-split-cfuncs 2000
 rtl/cal_pkg.sv
 rtl/cal_sram_sp.sv
 rtl/cal_regfile.sv

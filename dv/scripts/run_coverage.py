@@ -19,7 +19,8 @@ ROOT = run_tests.ROOT
 TARGET = 90.0
 TOP_BENCH = "tb_fce"
 SIM_FLAGS = ["--binary", "--timing", "--assert", "-Wno-fatal", "--x-assign", "unique",
-             "--x-initial", "unique", "--coverage-line", "--coverage-user"]
+             "--x-initial", "unique", "--output-groups", "0", "--output-split", "8000",
+             "--output-split-cfuncs", "2000", "--coverage-line", "--coverage-user"]
 COVER_SOURCES = {"tb_fce": ["dv/sva/cal_fce_cover.sv"]}
 
 # Instrumented benches are compiled at -O1, and tb_frag at -O0 because its model is one large

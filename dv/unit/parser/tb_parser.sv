@@ -213,67 +213,77 @@ module tb_parser;
   endtask
 
   // Offers one header and waits until it is accepted; pipe_hold is re-drawn every cycle.
-  task automatic send(input stimulus_t stimulus, input cal_port_cfg_t port_cfg,
-                      input bit [15:0] vxlan_port, input int expected_code = -1);
-    expect_t item;
-    logic [PORT_WIDTH-1:0] port;
-    cal_cfg_t value;
-    bit accepted;
-    bit idle;
+  // The offer is a class method because Verilator copies a module task into every caller,
+  // and with it the reference model parse, which made the test process a coroutine of about
+  // 130,000 lines of C++.
+  class cal_parser_offer;
+    static task send(input stimulus_t stimulus, input cal_port_cfg_t port_cfg,
+                     input bit [15:0] vxlan_port, input int expected_code = -1);
+      expect_t item;
+      logic [PORT_WIDTH-1:0] port;
+      cal_cfg_t value;
+      bit accepted;
+      bit idle;
 
-    port = PORT_WIDTH'($urandom);
-    accepted = 1'b0;
-    while (!accepted) begin
+      port = PORT_WIDTH'($urandom);
+      accepted = 1'b0;
+      while (!accepted) begin
+        @(negedge clk);
+        pipe_hold = next_hold();
+        hash_rss_bank = 1'($urandom);
+        update_epoch = 1'($urandom);
+        value = random_cfg();
+        value.port_cfg[port] = port_cfg;
+        value.vxlan_port = vxlan_port;
+        cfg = value;
+        idle = pipe_hold;
+        if (!idle) idle = $urandom_range(0, 99) < 10;
+        if (idle) begin
+          idle_inputs();
+          continue;
+        end
+        hdr_accept = 1'b1;
+        hdr_data = fill_tail(stimulus.data, stimulus.frame_len);
+        hdr_handle = HANDLE_WIDTH'($urandom);
+        hdr_frame_len = FRAME_LEN_WIDTH'(stimulus.frame_len);
+        hdr_port = port;
+        hdr_mac_error = stimulus.mac_error;
+        item.parse = cal_model_parse(stimulus.data, stimulus.frame_len, stimulus.mac_error, port,
+                                     port_cfg, vxlan_port);
+        if (expected_code >= 0) begin
+          if (int'(item.parse.exception) != expected_code) begin
+            model_notes++;
+            $display("NOTE %s: model gives exception %0d, expected %0d", stimulus.name,
+                     item.parse.exception, expected_code);
+          end
+          item.parse.exception = cal_exc_e'(expected_code);
+        end
+        item.sideband.handle = hdr_handle;
+        item.sideband.port = port;
+        item.sideband.rss_bank = hash_rss_bank;
+        item.sideband.epoch = update_epoch;
+        item.advance = advance_count;
+        item.stimulus = stimulus;
+        item.name = $sformatf(
+            "%s profile %0d rss %b vxlan %0d port %0d",
+            stimulus.name,
+            port_cfg.profile,
+            port_cfg.rss_set,
+            vxlan_port,
+            port
+        );
+        expected.push_back(item);
+        accepted = 1'b1;
+      end
       @(negedge clk);
       pipe_hold = next_hold();
-      hash_rss_bank = 1'($urandom);
-      update_epoch = 1'($urandom);
-      value = random_cfg();
-      value.port_cfg[port] = port_cfg;
-      value.vxlan_port = vxlan_port;
-      cfg = value;
-      idle = pipe_hold;
-      if (!idle) idle = $urandom_range(0, 99) < 10;
-      if (idle) begin
-        idle_inputs();
-        continue;
-      end
-      hdr_accept = 1'b1;
-      hdr_data = fill_tail(stimulus.data, stimulus.frame_len);
-      hdr_handle = HANDLE_WIDTH'($urandom);
-      hdr_frame_len = FRAME_LEN_WIDTH'(stimulus.frame_len);
-      hdr_port = port;
-      hdr_mac_error = stimulus.mac_error;
-      item.parse = cal_model_parse(stimulus.data, stimulus.frame_len, stimulus.mac_error, port,
-                                   port_cfg, vxlan_port);
-      if (expected_code >= 0) begin
-        if (int'(item.parse.exception) != expected_code) begin
-          model_notes++;
-          $display("NOTE %s: model gives exception %0d, expected %0d", stimulus.name,
-                   item.parse.exception, expected_code);
-        end
-        item.parse.exception = cal_exc_e'(expected_code);
-      end
-      item.sideband.handle = hdr_handle;
-      item.sideband.port = port;
-      item.sideband.rss_bank = hash_rss_bank;
-      item.sideband.epoch = update_epoch;
-      item.advance = advance_count;
-      item.stimulus = stimulus;
-      item.name = $sformatf(
-          "%s profile %0d rss %b vxlan %0d port %0d",
-          stimulus.name,
-          port_cfg.profile,
-          port_cfg.rss_set,
-          vxlan_port,
-          port
-      );
-      expected.push_back(item);
-      accepted = 1'b1;
-    end
-    @(negedge clk);
-    pipe_hold = next_hold();
-    idle_inputs();
+      idle_inputs();
+    endtask
+  endclass
+
+  task automatic send(input stimulus_t stimulus, input cal_port_cfg_t port_cfg,
+                      input bit [15:0] vxlan_port, input int expected_code = -1);
+    cal_parser_offer::send(stimulus, port_cfg, vxlan_port, expected_code);
   endtask
 
   task automatic drain();
@@ -294,238 +304,242 @@ module tb_parser;
     int        code;
   } directed_t;
 
-  function automatic void put_byte(ref logic [HDR_WIDTH-1:0] data, input int index,
-                                   input int value);
-    if (index < int'(HDR_BYTES)) data[8*index+:8] = 8'(value);
-  endfunction
+  // The frame builders are class methods, so that Verilator builds each of them once
+  // instead of copying it into every call.
+  class cal_parser_frames;
+    static function void put_byte(ref logic [HDR_WIDTH-1:0] data, input int index, input int value);
+      if (index < int'(HDR_BYTES)) data[8*index+:8] = 8'(value);
+    endfunction
 
-  function automatic void put_half(ref logic [HDR_WIDTH-1:0] data, input int index,
-                                   input int value);
-    put_byte(data, index, value >> 8);
-    put_byte(data, index + 1, value);
-  endfunction
+    static function void put_half(ref logic [HDR_WIDTH-1:0] data, input int index, input int value);
+      put_byte(data, index, value >> 8);
+      put_byte(data, index + 1, value);
+    endfunction
 
-  // Ethernet with the given tags, returns the L3 start
-  function automatic int put_ethernet(ref logic [HDR_WIDTH-1:0] data, input int start,
-                                      input int tags, input int ethertype);
-    for (int i = 0; i < 12; i++) put_byte(data, start + i, 8'h10 + i);
-    for (int tag = 0; tag < tags; tag++) begin
-      put_half(data, start + 12 + 4 * tag, 16'h8100);
-      put_half(data, start + 14 + 4 * tag, 16'h0064 + tag);
-    end
-    put_half(data, start + 12 + 4 * tags, ethertype);
-    return start + 14 + 4 * tags;
-  endfunction
+    // Ethernet with the given tags, returns the L3 start
+    static function int put_ethernet(ref logic [HDR_WIDTH-1:0] data, input int start,
+                                     input int tags, input int ethertype);
+      for (int i = 0; i < 12; i++) put_byte(data, start + i, 8'h10 + i);
+      for (int tag = 0; tag < tags; tag++) begin
+        put_half(data, start + 12 + 4 * tag, 16'h8100);
+        put_half(data, start + 14 + 4 * tag, 16'h0064 + tag);
+      end
+      put_half(data, start + 12 + 4 * tags, ethertype);
+      return start + 14 + 4 * tags;
+    endfunction
 
-  function automatic int put_ipv4(ref logic [HDR_WIDTH-1:0] data, input int start,
-                                  input int version, input int total_length, input int protocol);
-    put_byte(data, start, (version << 4) | 5);
-    put_byte(data, start + 1, 0);
-    put_half(data, start + 2, total_length);
-    put_half(data, start + 4, 16'h1234);
-    put_half(data, start + 6, 0);
-    put_byte(data, start + 8, 64);
-    put_byte(data, start + 9, protocol);
-    put_half(data, start + 10, 0);
-    for (int i = 12; i < 20; i++) put_byte(data, start + i, 8'hC0 + i);
-    return start + 20;
-  endfunction
+    static function int put_ipv4(ref logic [HDR_WIDTH-1:0] data, input int start, input int version,
+                                 input int total_length, input int protocol);
+      put_byte(data, start, (version << 4) | 5);
+      put_byte(data, start + 1, 0);
+      put_half(data, start + 2, total_length);
+      put_half(data, start + 4, 16'h1234);
+      put_half(data, start + 6, 0);
+      put_byte(data, start + 8, 64);
+      put_byte(data, start + 9, protocol);
+      put_half(data, start + 10, 0);
+      for (int i = 12; i < 20; i++) put_byte(data, start + i, 8'hC0 + i);
+      return start + 20;
+    endfunction
 
-  function automatic int put_ipv6(ref logic [HDR_WIDTH-1:0] data, input int start,
-                                  input int payload_length, input int next_header);
-    put_byte(data, start, 8'h60);
-    for (int i = 1; i < 4; i++) put_byte(data, start + i, 0);
-    put_half(data, start + 4, payload_length);
-    put_byte(data, start + 6, next_header);
-    put_byte(data, start + 7, 64);
-    for (int i = 8; i < 40; i++) put_byte(data, start + i, 8'h20 + i);
-    return start + 40;
-  endfunction
+    static function int put_ipv6(ref logic [HDR_WIDTH-1:0] data, input int start,
+                                 input int payload_length, input int next_header);
+      put_byte(data, start, 8'h60);
+      for (int i = 1; i < 4; i++) put_byte(data, start + i, 0);
+      put_half(data, start + 4, payload_length);
+      put_byte(data, start + 6, next_header);
+      put_byte(data, start + 7, 64);
+      for (int i = 8; i < 40; i++) put_byte(data, start + i, 8'h20 + i);
+      return start + 40;
+    endfunction
 
-  // Options header of (length + 1) * 8 bytes
-  function automatic int put_options(ref logic [HDR_WIDTH-1:0] data, input int start,
-                                     input int next_header, input int length);
-    put_byte(data, start, next_header);
-    put_byte(data, start + 1, length);
-    for (int i = 2; i < (length + 1) * 8; i++) put_byte(data, start + i, (i == 2) ? 1 : 0);
-    return start + (length + 1) * 8;
-  endfunction
+    // Options header of (length + 1) * 8 bytes
+    static function int put_options(ref logic [HDR_WIDTH-1:0] data, input int start,
+                                    input int next_header, input int length);
+      put_byte(data, start, next_header);
+      put_byte(data, start + 1, length);
+      for (int i = 2; i < (length + 1) * 8; i++) put_byte(data, start + i, (i == 2) ? 1 : 0);
+      return start + (length + 1) * 8;
+    endfunction
 
-  // UDP and VxLAN headers, returns the inner Ethernet start
-  function automatic int put_vxlan(ref logic [HDR_WIDTH-1:0] data, input int start);
-    put_half(data, start, 16'hC000);
-    put_half(data, start + 2, CASE_VXLAN_PORT);
-    put_half(data, start + 4, 16'h0100);
-    put_half(data, start + 6, 0);
-    put_byte(data, start + 8, 8'h08);
-    for (int i = 9; i < 16; i++) put_byte(data, start + i, (i == 12) ? 8'h42 : 0);
-    return start + 16;
-  endfunction
+    // UDP and VxLAN headers, returns the inner Ethernet start
+    static function int put_vxlan(ref logic [HDR_WIDTH-1:0] data, input int start);
+      put_half(data, start, 16'hC000);
+      put_half(data, start + 2, CASE_VXLAN_PORT);
+      put_half(data, start + 4, 16'h0100);
+      put_half(data, start + 6, 0);
+      put_byte(data, start + 8, 8'h08);
+      for (int i = 9; i < 16; i++) put_byte(data, start + i, (i == 12) ? 8'h42 : 0);
+      return start + 16;
+    endfunction
 
-  function automatic directed_t directed(input string name, input logic [HDR_WIDTH-1:0] data,
-                                         input int frame_len, input bit mac_error, input int code);
-    directed_t value;
-    value.stimulus.data = data;
-    value.stimulus.frame_len = frame_len;
-    value.stimulus.mac_error = mac_error;
-    value.stimulus.name = name;
-    value.code = code;
-    return value;
-  endfunction
+    static function directed_t directed(input string name, input logic [HDR_WIDTH-1:0] data,
+                                        input int frame_len, input bit mac_error, input int code);
+      directed_t value;
+      value.stimulus.data = data;
+      value.stimulus.frame_len = frame_len;
+      value.stimulus.mac_error = mac_error;
+      value.stimulus.name = name;
+      value.code = code;
+      return value;
+    endfunction
 
-  // Outer IPv6 and VxLAN with an inner IP header at byte 128: a 40-byte Hop-by-Hop header
-  // and one inner tag move it there.
-  function automatic logic [HDR_WIDTH-1:0] inner_at_128(input int outer_payload,
-                                                        input int inner_ethertype);
-    logic [HDR_WIDTH-1:0] data;
-    int at;
-    data = '0;
-    at   = put_ethernet(data, 0, 0, 16'h86DD);
-    at   = put_ipv6(data, at, outer_payload, 0);
-    at   = put_options(data, at, 17, 4);
-    at   = put_vxlan(data, at);
-    at   = put_ethernet(data, at, 1, inner_ethertype);
-    if (at != 128) $fatal(1, "inner header at %0d", at);
-    put_byte(data, 128, 8'h45);  // past the window, never seen
-    return data;
-  endfunction
+    // Outer IPv6 and VxLAN with an inner IP header at byte 128: a 40-byte Hop-by-Hop header
+    // and one inner tag move it there.
+    static function logic [HDR_WIDTH-1:0] inner_at_128(input int outer_payload,
+                                                       input int inner_ethertype);
+      logic [HDR_WIDTH-1:0] data;
+      int at;
+      data = '0;
+      at   = put_ethernet(data, 0, 0, 16'h86DD);
+      at   = put_ipv6(data, at, outer_payload, 0);
+      at   = put_options(data, at, 17, 4);
+      at   = put_vxlan(data, at);
+      at   = put_ethernet(data, at, 1, inner_ethertype);
+      if (at != 128) $fatal(1, "inner header at %0d", at);
+      put_byte(data, 128, 8'h45);  // past the window, never seen
+      return data;
+    endfunction
 
-  // Outer IPv6 and VxLAN with an inner IPv6 header at byte 88, so that its first
-  // extension header starts at byte 128. Both payload lengths fit the frame unless the outer
-  // one is made long.
-  function automatic logic [HDR_WIDTH-1:0] options_at_128(input int frame_len,
-                                                          input bit long_payload);
-    logic [HDR_WIDTH-1:0] data;
-    int at;
-    data = '0;
-    at   = put_ethernet(data, 0, 0, 16'h86DD);
-    at   = put_ipv6(data, at, long_payload ? 1000 : frame_len - at - 40, 17);
-    at   = put_vxlan(data, at);
-    at   = put_ethernet(data, at, 1, 16'h86DD);
-    at   = put_ipv6(data, at, frame_len - 128, 0);
-    if (at != 128) $fatal(1, "inner options at %0d", at);
-    return data;
-  endfunction
+    // Outer IPv6 and VxLAN with an inner IPv6 header at byte 88, so that its first
+    // extension header starts at byte 128. Both payload lengths fit the frame unless the outer
+    // one is made long.
+    static function logic [HDR_WIDTH-1:0] options_at_128(input int frame_len,
+                                                         input bit long_payload);
+      logic [HDR_WIDTH-1:0] data;
+      int at;
+      data = '0;
+      at   = put_ethernet(data, 0, 0, 16'h86DD);
+      at   = put_ipv6(data, at, long_payload ? 1000 : frame_len - at - 40, 17);
+      at   = put_vxlan(data, at);
+      at   = put_ethernet(data, at, 1, 16'h86DD);
+      at   = put_ipv6(data, at, frame_len - 128, 0);
+      if (at != 128) $fatal(1, "inner options at %0d", at);
+      return data;
+    endfunction
 
-  // Outer IPv6 and VxLAN with an inner IPv4 header at byte 124
-  function automatic logic [HDR_WIDTH-1:0] inner_at_124(input int outer_payload,
-                                                        input int inner_version);
-    logic [HDR_WIDTH-1:0] data;
-    int at;
-    data = '0;
-    at   = put_ethernet(data, 0, 0, 16'h86DD);
-    at   = put_ipv6(data, at, outer_payload, 0);
-    at   = put_options(data, at, 17, 4);
-    at   = put_vxlan(data, at);
-    at   = put_ethernet(data, at, 0, 16'h0800);
-    if (at != 124) $fatal(1, "inner header at %0d", at);
-    at = put_ipv4(data, at, inner_version, 60, 17);
-    return data;
-  endfunction
+    // Outer IPv6 and VxLAN with an inner IPv4 header at byte 124
+    static function logic [HDR_WIDTH-1:0] inner_at_124(input int outer_payload,
+                                                       input int inner_version);
+      logic [HDR_WIDTH-1:0] data;
+      int at;
+      data = '0;
+      at   = put_ethernet(data, 0, 0, 16'h86DD);
+      at   = put_ipv6(data, at, outer_payload, 0);
+      at   = put_options(data, at, 17, 4);
+      at   = put_vxlan(data, at);
+      at   = put_ethernet(data, at, 0, 16'h0800);
+      if (at != 124) $fatal(1, "inner header at %0d", at);
+      at = put_ipv4(data, at, inner_version, 60, 17);
+      return data;
+    endfunction
 
-  function automatic void directed_cases(ref directed_t cases[$]);
-    logic [HDR_WIDTH-1:0] data;
-    int at;
+    static function void directed_cases(ref directed_t cases[$]);
+      logic [HDR_WIDTH-1:0] data;
+      int at;
 
-    // 1 with 2: MAC error on a frame cut inside the outer IPv4 header
-    data = '0;
-    at   = put_ethernet(data, 0, 0, 16'h0800);
-    at   = put_ipv4(data, at, 4, 46, 17);
-    cases.push_back(directed("mac error and truncated", data, 30, 1'b1, EXC_MAC_ERROR));
+      // 1 with 2: MAC error on a frame cut inside the outer IPv4 header
+      data = '0;
+      at   = put_ethernet(data, 0, 0, 16'h0800);
+      at   = put_ipv4(data, at, 4, 46, 17);
+      cases.push_back(directed("mac error and truncated", data, 30, 1'b1, EXC_MAC_ERROR));
 
-    // 2 with 3: bad version in a cut outer IPv4 header
-    data = '0;
-    at   = put_ethernet(data, 0, 0, 16'h0800);
-    at   = put_ipv4(data, at, 5, 46, 17);
-    cases.push_back(directed("bad version in a cut header", data, 30, 1'b0, EXC_TRUNCATED));
+      // 2 with 3: bad version in a cut outer IPv4 header
+      data = '0;
+      at   = put_ethernet(data, 0, 0, 16'h0800);
+      at   = put_ipv4(data, at, 5, 46, 17);
+      cases.push_back(directed("bad version in a cut header", data, 30, 1'b0, EXC_TRUNCATED));
 
-    // 2 with 3: long outer payload length, inner IPv4 at 128 cut by the frame
-    cases.push_back(directed(
-                    "long payload, inner IPv4 at 128 cut",
-                    inner_at_128(
-                        1000, 16'h0800
-                    ),
-                    140,
-                    1'b0,
-                    EXC_TRUNCATED
-                    ));
-    cases.push_back(directed(
-                    "long payload, inner IPv6 at 128 cut",
-                    inner_at_128(
-                        1000, 16'h86DD
-                    ),
-                    160,
-                    1'b0,
-                    EXC_TRUNCATED
-                    ));
+      // 2 with 3: long outer payload length, inner IPv4 at 128 cut by the frame
+      cases.push_back(directed(
+                      "long payload, inner IPv4 at 128 cut",
+                      inner_at_128(
+                          1000, 16'h0800
+                      ),
+                      140,
+                      1'b0,
+                      EXC_TRUNCATED
+                      ));
+      cases.push_back(directed(
+                      "long payload, inner IPv6 at 128 cut",
+                      inner_at_128(
+                          1000, 16'h86DD
+                      ),
+                      160,
+                      1'b0,
+                      EXC_TRUNCATED
+                      ));
 
-    // 2 with 4: inner IPv4 at 128 cut by both limits
-    cases.push_back(
-        directed(
-        "inner IPv4 at 128 cut by both", inner_at_128(86, 16'h0800), 140, 1'b0, EXC_TRUNCATED));
+      // 2 with 4: inner IPv4 at 128 cut by both limits
+      cases.push_back(
+          directed(
+          "inner IPv4 at 128 cut by both", inner_at_128(86, 16'h0800), 140, 1'b0, EXC_TRUNCATED));
 
-    // 4 alone: inner IPv4 at 128 inside the frame
-    cases.push_back(
-        directed("inner IPv4 at 128 beyond", inner_at_128(94, 16'h0800), 148, 1'b0, EXC_L4_BEYOND));
+      // 4 alone: inner IPv4 at 128 inside the frame
+      cases.push_back(
+          directed("inner IPv4 at 128 beyond", inner_at_128(94, 16'h0800), 148, 1'b0, EXC_L4_BEYOND
+          ));
 
-    // 3 with 4: long outer payload length, inner IPv4 at 128 cut by the window alone
-    cases.push_back(directed(
-                    "long payload, inner IPv4 at 128 beyond",
-                    inner_at_128(
-                        1000, 16'h0800
-                    ),
-                    148,
-                    1'b0,
-                    EXC_BAD_IP
-                    ));
+      // 3 with 4: long outer payload length, inner IPv4 at 128 cut by the window alone
+      cases.push_back(directed(
+                      "long payload, inner IPv4 at 128 beyond",
+                      inner_at_128(
+                          1000, 16'h0800
+                      ),
+                      148,
+                      1'b0,
+                      EXC_BAD_IP
+                      ));
 
-    // 3 with 4: bad inner version at byte 124, header past the window
-    cases.push_back(
-        directed("inner bad version at 124 beyond", inner_at_124(150, 5), 204, 1'b0, EXC_BAD_IP));
+      // 3 with 4: bad inner version at byte 124, header past the window
+      cases.push_back(
+          directed("inner bad version at 124 beyond", inner_at_124(150, 5), 204, 1'b0, EXC_BAD_IP));
 
-    // 2 with 3: the same header cut by the frame
-    cases.push_back(directed(
-                    "inner bad version at 124 cut", inner_at_124(80, 5), 134, 1'b0, EXC_TRUNCATED));
+      // 2 with 3: the same header cut by the frame
+      cases.push_back(
+          directed("inner bad version at 124 cut", inner_at_124(80, 5), 134, 1'b0, EXC_TRUNCATED));
 
-    // 2 with 4: inner options header at 128, cut by the frame below its 8-byte minimum
-    cases.push_back(directed(
-                    "options at 128 cut", options_at_128(132, 1'b0), 132, 1'b0, EXC_TRUNCATED));
-    cases.push_back(
-        directed("options at 128 cut at 135", options_at_128(135, 1'b0), 135, 1'b0, EXC_TRUNCATED));
-    cases.push_back(directed(
-                    "options at 128 beyond", options_at_128(136, 1'b0), 136, 1'b0, EXC_L4_BEYOND));
+      // 2 with 4: inner options header at 128, cut by the frame below its 8-byte minimum
+      cases.push_back(directed(
+                      "options at 128 cut", options_at_128(132, 1'b0), 132, 1'b0, EXC_TRUNCATED));
+      cases.push_back(
+          directed("options at 128 cut at 135", options_at_128(135, 1'b0), 135, 1'b0, EXC_TRUNCATED
+          ));
+      cases.push_back(
+          directed("options at 128 beyond", options_at_128(136, 1'b0), 136, 1'b0, EXC_L4_BEYOND));
 
-    // 2 with 3: long outer payload length and the options header at 128 cut
-    cases.push_back(
-        directed(
-        "long payload, options at 128 cut", options_at_128(133, 1'b1), 133, 1'b0, EXC_TRUNCATED));
+      // 2 with 3: long outer payload length and the options header at 128 cut
+      cases.push_back(
+          directed(
+          "long payload, options at 128 cut", options_at_128(133, 1'b1), 133, 1'b0, EXC_TRUNCATED));
 
-    // 3 with 4: long outer payload length and the options header at 128 beyond
-    cases.push_back(
-        directed(
-        "long payload, options at 128 beyond", options_at_128(136, 1'b1), 136, 1'b0, EXC_BAD_IP));
+      // 3 with 4: long outer payload length and the options header at 128 beyond
+      cases.push_back(
+          directed(
+          "long payload, options at 128 beyond", options_at_128(136, 1'b1), 136, 1'b0, EXC_BAD_IP));
 
-    // 2 with 5: third VLAN tag in an L2 header cut by the frame
-    data = '0;
-    at   = put_ethernet(data, 0, 2, 16'h8100);
-    cases.push_back(directed("third tag in a cut header", data, 21, 1'b0, EXC_TRUNCATED));
-    cases.push_back(directed("third tag", data, 64, 1'b0, EXC_UNSUPPORTED));
+      // 2 with 5: third VLAN tag in an L2 header cut by the frame
+      data = '0;
+      at   = put_ethernet(data, 0, 2, 16'h8100);
+      cases.push_back(directed("third tag in a cut header", data, 21, 1'b0, EXC_TRUNCATED));
+      cases.push_back(directed("third tag", data, 64, 1'b0, EXC_UNSUPPORTED));
 
-    // 3 with 5: long payload length and a fifth options header in the same chain
-    data = '0;
-    at   = put_ethernet(data, 0, 0, 16'h86DD);
-    at   = put_ipv6(data, at, 1000, 60);
-    for (int header = 0; header < 4; header++) at = put_options(data, at, 60, 0);
-    cases.push_back(directed("long payload, fifth options header", data, 120, 1'b0, EXC_BAD_IP));
+      // 3 with 5: long payload length and a fifth options header in the same chain
+      data = '0;
+      at   = put_ethernet(data, 0, 0, 16'h86DD);
+      at   = put_ipv6(data, at, 1000, 60);
+      for (int header = 0; header < 4; header++) at = put_options(data, at, 60, 0);
+      cases.push_back(directed("long payload, fifth options header", data, 120, 1'b0, EXC_BAD_IP));
 
-    // 3 with 5: long outer total length and a third inner tag
-    data = '0;
-    at   = put_ethernet(data, 0, 0, 16'h0800);
-    at   = put_ipv4(data, at, 4, 1000, 17);
-    at   = put_vxlan(data, at);
-    at   = put_ethernet(data, at, 2, 16'h8100);
-    cases.push_back(directed("long total length, third inner tag", data, 100, 1'b0, EXC_BAD_IP));
-  endfunction
+      // 3 with 5: long outer total length and a third inner tag
+      data = '0;
+      at   = put_ethernet(data, 0, 0, 16'h0800);
+      at   = put_ipv4(data, at, 4, 1000, 17);
+      at   = put_vxlan(data, at);
+      at   = put_ethernet(data, at, 2, 16'h8100);
+      cases.push_back(directed("long total length, third inner tag", data, 100, 1'b0, EXC_BAD_IP));
+    endfunction
+  endclass
 
   // MUTANTS
   function automatic stimulus_t mutate(input case_frame_t frame);
@@ -625,7 +639,7 @@ module tb_parser;
       error($sformatf("valid stages %b after reset", parser_valid_stages));
 
     // Directed precedence cases on a port that parses the inner headers
-    directed_cases(directed_list);
+    cal_parser_frames::directed_cases(directed_list);
     foreach (directed_list[c]) begin
       port_cfg = case_port_cfg($urandom_range(0, CONFIGS - 1));
       port_cfg.profile = PROFILE_INNER;
