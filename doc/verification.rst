@@ -117,7 +117,7 @@ Build time
 
 Verilator inlines a task into every caller, and ``/* verilator no_inline_task */`` cannot keep apart a task that uses the testbench's own variables. When every test was a task of ``tb_fce`` called from one ``initial`` block, the inlined stimulus became one coroutine of about 330,000 lines of C++. Its ``--stats`` report gave 454 of the 500 seconds of verilation to the gate pass (``076_gate``), whose cost on one process grows much faster than the size of the process. As classes, the tests are methods that Verilator and gcc handle one by one, and the helpers of ``tb_fce.sv`` are inlined into each test instead of into one process.
 
-The other large function was the design's combinational evaluation (``_nba_comb``, 18,000 lines in one function), which took about 14 minutes at ``-Os``. ``dv/tb_fce.f`` and ``dv/tb_frag.f`` therefore cut generated functions at 2,000 statements and files at 8,000 (``--output-split-cfuncs``, ``--output-split``), and keep one compile unit a generated file (``--output-groups 0``). ``tb_frag`` runs every test from one ``initial`` block. When the table below was measured, that block's coroutine of 229,000 lines filled the first generated file of its root, and ``dv/sim_opt.mk`` compiled the file at ``-O0``.
+The other large function was the design's combinational evaluation (``_nba_comb``, 18,000 lines in one function), which took about 14 minutes at ``-Os``. The testbench builds therefore cut generated functions at 2,000 statements and files at 8,000 (``--output-split-cfuncs``, ``--output-split``), and keep one compile unit a generated file (``--output-groups 0``). These flags were first set in ``dv/tb_fce.f`` and ``dv/tb_frag.f`` and are now part of ``SIM_FLAGS`` in the Makefile, so every testbench is built with them. ``tb_frag`` runs every test from one ``initial`` block. When the table below was measured, that block's coroutine of 229,000 lines filled the first generated file of its root, and ``dv/sim_opt.mk`` compiled the file at ``-O0``.
 
 We timed the verilation and the C++ compile separately with ``/usr/bin/time -v``. The verilation is the Makefile's command with ``--cc --exe --main`` in place of ``--binary``, which would also start the compile, and ``--stats``. The compile is ``make -j 2 -C <folder> -f V<tb>.mk -f dv/sim_opt.mk``, which is what ``--binary`` runs. Both used ``-j 2`` and ``OBJCACHE=ccache`` with an empty cache, except the mutant copies, which found the cache of their unmutated build. The host was shared with layouts and other builds at a load average of 8 to 11 on 8 cores, so the wall times are long, and the CPU times (user and system) are the figures that carry over. Before means the tree before the tests became classes.
 
@@ -197,6 +197,40 @@ We timed the trees before and after the change one after the other, at a load av
      - 12 to 14 s
 
 The clean build and the mutant copies now meet their targets on this host, and both trees kill M24 and M26 with the same messages. ``.ci/run`` has not been run again since the change.
+
+We then looked for the same kind of cause in ``tb_parser`` and ``tb_fce``. Each build was the Makefile's rule (``make build/sim/<tb>/sim SIM_BUILD_JOBS=2``) with the CI flags and ``--stats``, under ``/usr/bin/time -v``, with ``OBJCACHE`` pointing at a wrapper that timed every compile through ``ccache`` into an empty cache of its own. The mutant copies come from ``make mutants-check MUTANT_UNITS=parser MUTANT_JOBS=1 MUTANT_BUILD_JOBS=2``. We found three causes:
+
+* ``tb_parser`` calls its task ``send`` from five places in its one ``initial`` process, and Verilator copied the task into each of them, with the reference model's parse inside. The process came to 130,000 lines of C++ in five functions, about 84,000 of them from the model. ``send`` is now a static task of the class ``cal_parser_offer``, and the frame builders of the directed cases are static functions of ``cal_parser_frames``, so each is built once. ``send`` with the model's parse is now one function of 26,600 lines, and the whole bench went from 212,000 to 109,000 lines of C++.
+* ``tb_parser`` kept Verilator's default grouping, which at ``-j 2`` joins all generated files into two compile units. Every mutant copy therefore compiled one or both of them again, test process included. The grouping and function splits that ``tb_fce``, ``tb_frag``, ``tb_cache`` and ``tb_tracker`` set in their file lists are now part of ``SIM_FLAGS`` in the Makefile, so every testbench, ``tb_parser`` and ``tb_search`` among them, is built with them. ``dv/scripts/run_coverage.py`` passes the same flags. ``make lint`` does not use ``SIM_FLAGS``, and ``make -n lint`` prints the same commands as before.
+* In ``tb_fce`` the 49 generated files of the test classes took 298 s of the 775 s of CPU of the compile, although they hold only stimulus code built at ``-O0``. ``dv/sim_opt.mk`` built them without the precompiled header, which is made at ``-Os`` and which gcc does not take at another optimization level. Each of them therefore read the headers of the whole testbench, and a file of 1 KB took 4 s. They now take the header that Verilator precompiles for its cold code, which is built without optimization like them.
+
+The conversion of ``tb_fce`` needs no change, because its ``--stats`` report gives no pass more than 4 s of its 34 s. The parser RTL does not verilate into one large function. Its largest generated functions are pieces of the clocked and settle processes of 2,300 to 3,300 lines, and no generated file of the RTL takes more than 3 s of CPU to compile. No RTL change is needed for its build time.
+
+In the ``tb_fce`` build the behavioural RAM models add cold code that is not needed. Their power-up loop, with ``random_word`` inside it, is unrolled for the four key RAMs of the fragment table (64 rows of 345 bits each), and the lines of these models make about 12 MB of the 22 MB of generated cold code. These files compile at ``-O0`` in 3 to 4 s each, about 55 s of CPU in all. Filling the array in the RAM wrappers through a loop that Verilator does not unroll would remove most of it. We have not made that change, because it is in ``rtl/``.
+
+The trees before and after the changes were built one after the other on the same host, at a load average of 8 to 13 on 8 cores. The split into conversion and compile is the one of Verilator's Walltime line, and the CPU time is user and system time of the whole build. The copies before the change did not find the cache of their unmutated build, because ``make mutants-check`` took that build from ``build/sim/``. Their times therefore include the compile of any unit that a cache would have given them.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 40 30 30
+
+   * - Build, ``-j 2``
+     - Before
+     - After
+   * - ``tb_parser``, clean
+     - 140 s (9 s and 128 s), 201 s of CPU, 2 compile units
+     - 62 s (6 s and 55 s), 110 s of CPU, 40 generated files
+   * - ``tb_parser`` mutant copies (M01 to M04, M32)
+     - 83 to 122 s
+     - 11 to 59 s
+   * - ``make mutants-check MUTANT_UNITS=parser``
+     - 507 s, 750 s of CPU
+     - 255 s, 416 s of CPU
+   * - ``tb_fce``, clean
+     - 496 s (29 s and 461 s), 818 s of CPU
+     - FCE_AFTER
+
+Both trees kill the five parser rows with the same messages, and ``parser_unit_seed2`` counts the same 586,478 checks, so the stimulus is unchanged. The longest copies after the change are M01, M03 and M04, which change a package function and two modules with many instances.
 
 Traffic model
 -------------
@@ -774,7 +808,7 @@ Build cost
 
 Every copy is verilated on its own, because Verilator has no incremental build. The generated C++ goes through ccache (``OBJCACHE=ccache``), so a file that Verilator writes the same in two copies is compiled once, and only the files that hold the mutated module are compiled again. ``.ci/run`` installs ccache and points ``make test`` and the mutants at one cache in ``build/ccache``. ``run.py --no-cache`` turns it off.
 
-By default Verilator joins its generated files into as many compile units as there are build jobs. A one-line change then recompiles a whole unit, and a copy built with another job count than ``make test`` shares no unit with it. ``dv/tb_fce.f``, ``dv/tb_frag.f``, ``dv/tb_cache.f`` and ``dv/tb_tracker.f`` therefore pass ``--output-groups 0``, which keeps each generated file its own compile unit. The parser and rule search testbenches still join their files.
+By default Verilator joins its generated files into as many compile units as there are build jobs. A one-line change then recompiles a whole unit, and a copy built with another job count than ``make test`` shares no unit with it. ``SIM_FLAGS`` in the Makefile therefore passes ``--output-groups 0`` to every testbench, which keeps each generated file its own compile unit. The parser and rule search testbenches joined their files until the flag moved there from the file lists of the other four.
 
 The unmutated copy is taken from the tree's own build in ``build/sim/`` (``run.py --reuse-tree``, set by both make targets) when that build is newer than the ``Makefile`` and every source under ``rtl/`` and ``dv/``. In CI, ``make test`` has just built ``tb_fce`` that way, so the run verilates it only for the mutants. Any other testbench is built anew in ``build/mutants/base/``.
 
