@@ -202,7 +202,7 @@ We then looked for the same kind of cause in ``tb_parser`` and ``tb_fce``. Each 
 
 * ``tb_parser`` calls its task ``send`` from five places in its one ``initial`` process, and Verilator copied the task into each of them, with the reference model's parse inside. The process came to 130,000 lines of C++ in five functions, about 84,000 of them from the model. ``send`` is now a static task of the class ``cal_parser_offer``, and the frame builders of the directed cases are static functions of ``cal_parser_frames``, so each is built once. ``send`` with the model's parse is now one function of 26,600 lines, and the whole bench went from 212,000 to 109,000 lines of C++.
 * ``tb_parser`` kept Verilator's default grouping, which at ``-j 2`` joins all generated files into two compile units. Every mutant copy therefore compiled one or both of them again, test process included. The grouping and function splits that ``tb_fce``, ``tb_frag``, ``tb_cache`` and ``tb_tracker`` set in their file lists are now part of ``SIM_FLAGS`` in the Makefile, so every testbench, ``tb_parser`` and ``tb_search`` among them, is built with them. ``dv/scripts/run_coverage.py`` passes the same flags. ``make lint`` does not use ``SIM_FLAGS``, and ``make -n lint`` prints the same commands as before.
-* In ``tb_fce`` the 49 generated files of the test classes took 298 s of the 775 s of CPU of the compile, although they hold only stimulus code built at ``-O0``. ``dv/sim_opt.mk`` built them without the precompiled header, which is made at ``-Os`` and which gcc does not take at another optimization level. Each of them therefore read the headers of the whole testbench, and a file of 1 KB took 4 s. They now take the header that Verilator precompiles for its cold code, which is built without optimization like them.
+* In ``tb_fce`` the 49 generated files of the test classes took 298 s of the 775 s of CPU of the compile, although they hold only stimulus code built at ``-O0``. ``dv/sim_opt.mk`` built them without the precompiled header, which is made at ``-Os`` and which gcc does not take at another optimization level. Each of them therefore read the headers of the whole testbench, and a file of 1 KB took 4 s. They now take the header that Verilator precompiles for its cold code, which is built without optimization like them. The 49 files then took 152 s of CPU, and the file of 1 KB took 1.3 s.
 
 The conversion of ``tb_fce`` needs no change, because its ``--stats`` report gives no pass more than 4 s of its 34 s. The parser RTL does not verilate into one large function. Its largest generated functions are pieces of the clocked and settle processes of 2,300 to 3,300 lines, and no generated file of the RTL takes more than 3 s of CPU to compile. No RTL change is needed for its build time.
 
@@ -228,7 +228,7 @@ The trees before and after the changes were built one after the other on the sam
      - 255 s, 416 s of CPU
    * - ``tb_fce``, clean
      - 496 s (29 s and 461 s), 818 s of CPU
-     - FCE_AFTER
+     - 344 s (23 s and 316 s), 636 s of CPU
 
 Both trees kill the five parser rows with the same messages, and ``parser_unit_seed2`` counts the same 586,478 checks, so the stimulus is unchanged. The longest copies after the change are M01, M03 and M04, which change a package function and two modules with many instances.
 
