@@ -232,6 +232,8 @@ The trees before and after the changes were built one after the other on the sam
 
 Both trees kill the five parser rows with the same messages, and ``parser_unit_seed2`` counts the same 586,478 checks, so the stimulus is unchanged. The longest copies after the change are M01, M03 and M04, which change a package function and two modules with many instances.
 
+On the new tree ``make test`` passed all four ``tb_parser`` tests with the same check and header counts as the old build, and ``fce_line_rate``, ``fce_cases``, ``fce_malformed`` and ``fce_reset_access``. ``search_status``, ``ram_wrappers_seed1``, ``traffic_trace_seed32`` and ``parser_model`` passed as well, because their benches now take the split flags too. The other tests were not run on this change, and the builds of ``tb_search`` and the small benches were not timed before it. ``.ci/run`` has not been run since.
+
 Traffic model
 -------------
 
