@@ -208,7 +208,7 @@ The conversion of ``tb_fce`` needs no change, because its ``--stats`` report giv
 
 In the ``tb_fce`` build the behavioural RAM models add cold code that is not needed. Their power-up loop, with ``random_word`` inside it, is unrolled for the four key RAMs of the fragment table (64 rows of 345 bits each), and the lines of these models make about 12 MB of the 22 MB of generated cold code. These files compile at ``-O0`` in 3 to 4 s each, about 55 s of CPU in all. Filling the array in the RAM wrappers through a loop that Verilator does not unroll would remove most of it. We have not made that change, because it is in ``rtl/``.
 
-The trees before and after the changes were built one after the other on the same host, at a load average of 8 to 13 on 8 cores. The split into conversion and compile is the one of Verilator's Walltime line, and the CPU time is user and system time of the whole build. The copies before the change did not find the cache of their unmutated build, because ``make mutants-check`` took that build from ``build/sim/``. Their times therefore include the compile of any unit that a cache would have given them.
+The trees before and after the changes were built one after the other on the same host, at a load average of 8 to 10 on 8 cores, except the earlier ``tb_parser`` build and its copies, which ran at 12 to 17. The CPU times therefore compare better than the wall times. The split into conversion and compile is the one of Verilator's Walltime line, and the CPU time is user and system time of the whole build. The copies before the change did not find the cache of their unmutated build, because ``make mutants-check`` took that build from ``build/sim/``. Their times therefore include the compile of any unit that a cache would have given them.
 
 .. list-table::
    :header-rows: 1
@@ -227,7 +227,7 @@ The trees before and after the changes were built one after the other on the sam
      - 507 s, 750 s of CPU
      - 255 s, 416 s of CPU
    * - ``tb_fce``, clean
-     - 496 s (29 s and 461 s), 818 s of CPU
+     - 496 s (29 s and 461 s), 817 s of CPU
      - 344 s (23 s and 316 s), 636 s of CPU
 
 Both trees kill the five parser rows with the same messages, and ``parser_unit_seed2`` counts the same 586,478 checks, so the stimulus is unchanged. The longest copies after the change are M01, M03 and M04, which change a package function and two modules with many instances.

@@ -154,7 +154,7 @@ Every figure below names the target that measured it. The test, formal and mutan
 | Formal proofs | every proof decided | 12 of 12 pass, the merge pool on 8 of its 64 slots, the miss tracker to depth 8, the fragment write-back owner at 2 of 64 sets to depth 9 | ``make formal`` |
 | Mutation table, all 30 rows, every unit in CI (deliberate test bugs in copies) | every row killed or listed | 29 killed, M25 survives and is proved equivalent by eqy | ``make mutants-check`` |
 | CI time, ``.ci/run`` on a clean clone | 30 minutes or less on 8 cores | 1,243 s (20.7 minutes), met. ``make test`` took 853 s with lint (60 s), elab (103 s) and formal (458 s) beside it, then ``make mutants-check`` 390 s | ``.ci/run``, ``TIME`` lines |
-| Clean build of ``tb_fce`` and of ``tb_frag``, CI flags, empty compiler cache | under 5 minutes on 8 cores | ``tb_fce`` 305 s, missed by 5 s (348 s in the run before), ``tb_frag`` 119 s, met, of which 10 s is Verilator's conversion (585 s before its per-cycle task became a class task). Both at ``-j 4`` in the same ``.ci/run``, with the other testbenches, lint, elab, formal and ``make synth`` running beside them. Since then the test classes of ``tb_fce`` take a precompiled header, and ``tb_fce`` alone at ``-j 2`` on the loaded host went from 496 s (818 s of CPU) to 344 s (636 s of CPU) | ``.ci/run`` (Verilator's Walltime line in ``build/test/build-<bench>.log``), ``make build/sim/tb_fce/sim SIM_BUILD_JOBS=2`` |
+| Clean build of ``tb_fce`` and of ``tb_frag``, CI flags, empty compiler cache | under 5 minutes on 8 cores | ``tb_fce`` 305 s, missed by 5 s (348 s in the run before), ``tb_frag`` 119 s, met, of which 10 s is Verilator's conversion (585 s before its per-cycle task became a class task). Both at ``-j 4`` in the same ``.ci/run``, with the other testbenches, lint, elab, formal and ``make synth`` running beside them. Since then the test classes of ``tb_fce`` take a precompiled header, and ``tb_fce`` alone at ``-j 2`` on the loaded host went from 496 s (817 s of CPU) to 344 s (636 s of CPU) | ``.ci/run`` (Verilator's Walltime line in ``build/test/build-<bench>.log``), ``make build/sim/tb_fce/sim SIM_BUILD_JOBS=2`` |
 | Mutant copy build, one-line change | under 3 minutes | in the same ``.ci/run``, eight rows at a time: ``tb_fce`` 61 to 76 s, ``tb_cache`` 14 to 55 s, ``tb_tracker`` 25 to 165 s, ``tb_search`` 33 to 76 s, ``tb_frag`` 18 and 21 s, met, ``tb_parser`` 76 to 218 s, four of its five rows missed (193 to 218 s, and 204 to 252 s in the run before). Since then ``tb_parser`` builds its offer task once and splits its generated files, and its copies took 11 to 59 s one row at a time on the loaded host, against 83 to 122 s before the change | ``.ci/run`` (``make mutants-check``), ``make mutants-check MUTANT_UNITS=parser MUTANT_JOBS=1 MUTANT_BUILD_JOBS=2`` |
 | Line and branch coverage per unit, one full run of the 112 tests then listed | 90% of each in every unit | met in every unit, lowest the update controller at 96.8% of lines and 96.4% of branches, then the flow cache (99.2% of branches) and the fragment table (98.8%), every other unit 100% | ``make coverage`` |
 | Toggle coverage per unit, same run | none | parser 87.0%, hash 98.7%, flow cache 96.6%, miss tracker 99.8%, rule search 99.9%, update controller 99.8%, fragment table 97.7%, registers 98.6%, result arbiter 100%, top level 99.1%, RAM and reset wrappers 82.9% | ``make coverage`` |
