@@ -7,6 +7,8 @@ from pathlib import Path
 
 LINE = re.compile(
     r"^(?:(?P<check>setup|hold) (?P<corner>\w+) (?P<kind>worst|tns) (?P<slack>-?[\d.]+|none)"
+    r"|(?P<pair_check>setup|hold) (?P<pair_corner>\w+) between (?P<start>\S+) (?P<end>\S+) "
+    r"worst (?P<pair_slack>-?[\d.]+)"
     r"|power (?P<power_corner>\w+) (?P<power>[-+\d.eE]+)"
     r"|(?P<name>area|utilization|macros|unrouted) (?P<value>[\d.]+))$")
 VIOLATIONS = re.compile(r"Number of violations = (\d+)")
@@ -21,6 +23,10 @@ def read_signoff(path, corners):
         elif match["check"]:
             value = None if match["slack"] == "none" else float(match["slack"])
             figures[(match["check"], match["corner"], match["kind"])] = value
+        elif match["pair_check"]:
+            figures.setdefault("pairs", []).append(
+                (match["pair_corner"], match["pair_check"], match["start"], match["end"],
+                 float(match["pair_slack"])))
         elif match["power_corner"]:
             figures[("power", match["power_corner"])] = float(match["power"])
         else:
@@ -71,6 +77,8 @@ def main():
               f"tns {figures[('setup', corner, 'tns')]} ps, hold worst "
               f"{figures[('hold', corner, 'worst')]} ps tns {figures[('hold', corner, 'tns')]} ps, "
               f"power {figures[('power', corner)] * 1000:.3g} mW")
+    for corner, check, start, end, slack in figures.get("pairs", []):
+        print(f"PNR {name} {corner} {check} worst {slack} ps from {start} to {end}")
     print(f"PNR {name} routing DRC {drc}, unrouted nets {figures['unrouted']:.0f}")
 
     # SIGN-OFF

@@ -28,6 +28,42 @@ foreach corner $::env(CORNERS) {
   }
 }
 
+# PATHS BETWEEN BLOCKS
+# A run that places blocks also reports the worst path from each block to each other block,
+# so that the wiring between units shows apart from the overall worst path, which may lie
+# at a port. A path is assigned to the blocks of its start and end pins.
+set placed {}
+if {[info exists ::env(BLOCKS)]} {
+  foreach instance [[ord::get_db_block] getInsts] {
+    if {[[$instance getMaster] getName] in $::env(BLOCKS)} {
+      lappend placed [$instance getName]
+    }
+  }
+}
+if {[llength $placed] > 1} {
+  set block_inputs [get_pins -of_objects [get_cells $placed] -filter "direction == input"]
+  foreach corner $::env(CORNERS) {
+    foreach {check delay} {setup max hold min} {
+      set pairs [dict create]
+      foreach path [find_timing_paths -path_delay $delay -scenes $corner -to $block_inputs \
+                      -group_path_count 1000000 -endpoint_path_count 1] {
+        set from [file dirname [get_full_name [get_property $path startpoint]]]
+        set to [file dirname [get_full_name [get_property $path endpoint]]]
+        if {$from ni $placed || $from eq $to} {
+          continue
+        }
+        set slack [get_property $path slack]
+        if {![dict exists $pairs "$from $to"] || $slack < [dict get $pairs "$from $to"]} {
+          dict set pairs "$from $to" $slack
+        }
+      }
+      dict for {pair slack} $pairs {
+        puts $signoff [format "%s %s between %s %s worst %.1f" $check $corner {*}$pair $slack]
+      }
+    }
+  }
+}
+
 # POWER PER CORNER
 # The report goes to a scratch file and is read back, because with_output_to_variable
 # loses the output of report_power inside a loop.
