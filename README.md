@@ -94,7 +94,7 @@ After each layout ``syn/pnr_report.py`` reads the report that ``syn/signoff.tcl`
 | Routing DRC violations | 0 |
 | Nets without routing | 0 |
 | Area, utilization, macros, power at WC and BC | none |
-| Setup and hold worst slack from each placed block to each other block, WC and BC (runs with ``BLOCKS`` only) | none of its own, every such path is inside the worst slack above |
+| Setup and hold worst slack from each placed block to each other block, WC and BC (runs with ``BLOCKS`` only) | none of its own, because every such path is also in the worst slack above |
 
 Two settings in ``syn/config.mk`` shorten a layout run without changing what is signed off:
 
@@ -291,7 +291,7 @@ The units ``cal_flow_cache``, ``cal_frag_table`` and ``cal_parser`` have not bee
 | 1 (``--target floorplan``) | ``cal_regs`` and ``cal_miss_tracker``, laid out before with the platform's default grid | power grid, stopped | Synthesis with both units as blocks, floorplan of 143.4 x 221.7 um with both units where the floorplan put them. The grid then stops with ``PDN-0006`` (VSS on M6 is blocked by obstructions on M7 for ``u_miss_tracker``), as expected for power pins under the unit's own M7 wiring. |
 | 2 (``--target grt``) | ``cal_result_arb`` with ``syn/pdn_unit.tcl`` | global routing | Die 57.6 x 57.8 um. Six M7 to M8 vias on the unit for each supply, and ``check_power_grid`` finds every shape of VDD and VSS connected. The result pins sit on the die edge next to the unit. 107 nets routed without overflow, with 145 units of demand on M9 and 1 on M8. |
 | 3 (``--target finish``) | ``cal_result_arb`` with ``syn/pdn_unit.tcl`` | finished layout, 9 minutes of flow steps | Router violations 2 after the initial route, then 1, 1 and 0, no net without routing, 83 um of wire on M9. Setup worst slack +1,320.4 ps at WC and +1,465.0 ps at BC, hold +20.4 ps and +25.6 ps, total negative slack 0. The worst paths run from the port ``res_ready`` into the timing model of the unit. ``syn/pnr_report.py`` prints PASS for these figures, and ``syn/pnr.py`` then ends with exit status 1 because the top level was partial. |
-| 4 (``--target finish``) | ``cal_miss_tracker`` with ``syn/pdn_unit.tcl`` (its signed-off abstract) and ``cal_result_arb``, laid out again for the trial | detailed routing, first repair iteration, stopped for time | Floorplan of 173.6 x 136.1 um, both units in one row in pipeline order with 12 um channels. The grid has 100 M7 to M8 vias on the miss tracker and 6 on the result arbiter for each supply, and ``check_power_grid`` finds every shape of VDD and VSS connected. The 41 result pins sit on the right edge from 16.2 to 41.6 um, along the result arbiter, which is 16.1 um from that edge. Global routing: 180 nets, 11,800 um, no overflow, 2.05% of M8 used. Detailed routing: 41 violations after the initial route (shorts and spacing on M6 to M8, 3 end-of-line violations on M2). Flow steps up to global routing 4 minutes and 0.62 GB, the initial route 18.5 minutes and 4.0 GB |
+| 4 (``--target finish``) | ``cal_miss_tracker`` with ``syn/pdn_unit.tcl`` (its signed-off abstract) and ``cal_result_arb``, laid out again for the trial | detailed routing, first repair iteration, stopped for time | Floorplan of 173.6 x 136.1 um, both units in one row in pipeline order with 12 um channels. The grid has 100 M7 to M8 vias on the miss tracker and 6 on the result arbiter for each supply, and ``check_power_grid`` finds every shape of VDD and VSS connected. The 41 result pins sit on the right edge from 16.2 to 41.6 um, along the result arbiter, which is 16.1 um from that edge. Global routing put 180 nets on 11,800 um of wire without overflow and used 2.05% of M8. The detailed router left 41 violations after the initial route (shorts and spacing on M6 to M8, 3 end-of-line violations on M2). Flow steps up to global routing 4 minutes and 0.62 GB, the initial route 18.5 minutes and 4.0 GB |
 
 The fourth trial holds two connected units. ``cal_result_arb`` was laid out again for it with ``python3 syn/pnr.py --cores 2 --work <work> cal_result_arb`` and signed off with the figures above, in 17 minutes and 1.5 GB. The miss tracker came from its signed-off run. A copy of an abstract needs ``<unit>.lef``, the timing models ``<unit>_typ.lib``, ``<unit>_WC.lib`` and ``<unit>_BC.lib``, and ``6_final.gds`` of the unit's results folder, which the flow's block support and ``syn/config.mk`` read. The command was ``python3 syn/pnr.py --cores 2 --work <work> --partial --target finish cal_fce``, and we stopped it in detailed routing for time, so it has no sign-off report. The paths between the two units were timed by hand after global routing, with the block pair section of ``syn/signoff.tcl`` sourced in OpenROAD on ``5_1_grt.odb`` with both corners' libraries and the global routing parasitics:
 
@@ -300,7 +300,7 @@ The fourth trial holds two connected units. ``cal_result_arb`` was laid out agai
 | ``u_miss_tracker`` to ``u_result_arb`` | +1,337.3 ps and +1,644.3 ps | +661.7 ps and +647.7 ps |
 | ``u_result_arb`` to ``u_miss_tracker`` | +1,995.7 ps and +2,248.7 ps | +206.4 ps and +157.5 ps (``arb_tracker_pipe_done``) |
 
-Every path between the units is timed through the unit models at both corners, with the clock latency of each unit inside its model. The top-level clock tree does not balance the units against each other: it reaches the clock pin of the miss tracker at 218.0 ps and that of the result arbiter at 134.6 ps (WC), of which 94 ps is the wire to the miss tracker's pin. Hold between units has margin here, but the skew can grow with the distances of the whole die.
+Every path between the units is timed through the unit models at both corners, with the clock latency of each unit inside its model. The top-level clock tree does not balance the units against each other. It reaches the clock pin of the miss tracker at 218.0 ps and that of the result arbiter at 134.6 ps (WC), of which 94 ps is the wire to the miss tracker's pin. Hold between units has margin here, but the skew can grow with the distances of the whole die.
 
 The detailed router is the limit of the top assembly. Its initial route took 18.5 minutes on 2 threads for 180 nets in this 0.024 mm2 die, against 29 minutes on 3 threads for the 30,954 nets of the miss tracker in 0.011 mm2, and the first repair iteration took about 2 minutes per tenth of the die for 41 violations. The router works through the die tile by tile, so its time follows the die area rather than the number of nets. The flow steps before it took 4 minutes.
 
@@ -313,12 +313,12 @@ We estimated the die of the whole engine with the floorplan function of ``syn/pn
 | ``cal_flow_cache`` | 375.5 um | floorplan step of its unit run with both state banks placed |
 | ``cal_miss_tracker`` | 103.9 um | LEF of its abstract |
 | ``cal_rule_search`` | 594.4 um | core of its first attempt (353,285 um2), before the registered store rows |
-| ``cal_frag_table`` | about 200 um | estimated from 52,570 cells and 36 register file macros of at most 281 um2 |
+| ``cal_frag_table`` | about 210 um | estimated from 52,570 cells and 36 register file macros of at most 281 um2 |
 | ``cal_update_ctrl`` | 81.7 um | 3,003 um2 at 45% in its second attempt |
 | ``cal_result_arb`` | 25.5 um | LEF of its abstract |
 | ``cal_regs`` | 63.9 um | 1,773.7 um2 at 43.5% in its first run |
 
-The function gives a die of 1,047.6 x 1,014.1 um (1.06 mm2), of which the units cover 0.59 mm2. The first row holds the parser, the hash, the flow cache and the miss tracker and is 375.5 um high. The second row holds the rule search at the right end and then the fragment table, the update controller, the result arbiter and the registers, and it is as high as the rule search. The function places the large units without overlap, because a row is never narrower than the widest unit and its channels, but it handles them poorly:
+The function gives a die of 1,054.6 x 1,014.1 um (1.07 mm2), of which the units cover 0.59 mm2. The first row holds the parser, the hash, the flow cache and the miss tracker and is 375.5 um high. The second row holds the rule search at the right end and then the fragment table, the update controller, the result arbiter and the registers, and it is as high as the rule search. The function places the large units without overlap, because a row is never narrower than the widest unit and its channels, but it handles them poorly:
 
 - Every row is as high as its tallest unit, so 45% of the die holds no unit, mostly above the small units of the second row. The die is almost square instead of twice as wide as it is high.
 - The result arbiter lands at the lower left corner, about 1,140 um (Manhattan, centre to centre) from the flow cache and 1,260 um from the miss tracker. Repeaters can only go into the 12 um channels, and with the figures of ``syn/rc_top.tcl`` an unbuffered 1.2 mm wire on M8 has an Elmore delay of about 1.3 ns, half the cycle.
