@@ -291,20 +291,22 @@ The units ``cal_flow_cache``, ``cal_frag_table`` and ``cal_parser`` have not bee
 | 1 (``--target floorplan``) | ``cal_regs`` and ``cal_miss_tracker``, laid out before with the platform's default grid | power grid, stopped | Synthesis with both units as blocks, floorplan of 143.4 x 221.7 um with both units where the floorplan put them. The grid then stops with ``PDN-0006`` (VSS on M6 is blocked by obstructions on M7 for ``u_miss_tracker``), as expected for power pins under the unit's own M7 wiring. |
 | 2 (``--target grt``) | ``cal_result_arb`` with ``syn/pdn_unit.tcl`` | global routing | Die 57.6 x 57.8 um. Six M7 to M8 vias on the unit for each supply, and ``check_power_grid`` finds every shape of VDD and VSS connected. The result pins sit on the die edge next to the unit. 107 nets routed without overflow, with 145 units of demand on M9 and 1 on M8. |
 | 3 (``--target finish``) | ``cal_result_arb`` with ``syn/pdn_unit.tcl`` | finished layout, 9 minutes of flow steps | Router violations 2 after the initial route, then 1, 1 and 0, no net without routing, 83 um of wire on M9. Setup worst slack +1,320.4 ps at WC and +1,465.0 ps at BC, hold +20.4 ps and +25.6 ps, total negative slack 0. The worst paths run from the port ``res_ready`` into the timing model of the unit. ``syn/pnr_report.py`` prints PASS for these figures, and ``syn/pnr.py`` then ends with exit status 1 because the top level was partial. |
-| 4 (``--target finish``) | ``cal_miss_tracker`` with ``syn/pdn_unit.tcl`` (its signed-off abstract) and ``cal_result_arb``, laid out again for the trial | detailed routing, first repair iteration, stopped for time | Floorplan of 173.6 x 136.1 um, both units in one row in pipeline order with 12 um channels. The grid has 100 M7 to M8 vias on the miss tracker and 6 on the result arbiter for each supply, and ``check_power_grid`` finds every shape of VDD and VSS connected. The 41 result pins sit on the right edge from 16.2 to 41.6 um, along the result arbiter, which is 16.1 um from that edge. Global routing put 180 nets on 11,800 um of wire without overflow and used 2.05% of M8. The detailed router left 41 violations after the initial route (shorts and spacing on M6 to M8, 3 end-of-line violations on M2). Flow steps up to global routing 4 minutes and 0.62 GB, the initial route 18.5 minutes and 4.0 GB |
+| 4 (``--target finish``) | ``cal_miss_tracker`` with ``syn/pdn_unit.tcl`` (its signed-off abstract) and ``cal_result_arb``, laid out again for the trial | finished layout, 46 minutes of flow steps, 4.2 GB | Floorplan of 173.6 x 136.1 um, both units in one row in pipeline order with 12 um channels. The grid has 100 M7 to M8 vias on the miss tracker and 6 on the result arbiter for each supply, and ``check_power_grid`` finds every shape of VDD and VSS connected. The 41 result pins sit on the right edge from 16.2 to 41.6 um, along the result arbiter, which is 16.1 um from that edge. Global routing put 180 nets on 11,800 um of wire without overflow and used 2.05% of M8. Router violations 41 after the initial route (shorts and spacing on M6 to M8, end-of-line spacing on M2), then 0, no net without routing, 3,964 um of wire on M8 and 487 um on M9. Setup worst slack +1,087.6 ps at WC and +1,420.7 ps at BC, hold +74.4 ps and +33.0 ps, total negative slack 0. ``syn/pnr_report.py`` prints PASS, and ``syn/pnr.py`` ends with exit status 1 because the top level was partial |
 
-The fourth trial holds two connected units. ``cal_result_arb`` was laid out again for it with ``python3 syn/pnr.py --cores 2 --work <work> cal_result_arb`` and signed off with the figures above, in 17 minutes and 1.5 GB. The miss tracker came from its signed-off run. A copy of an abstract needs ``<unit>.lef``, the timing models ``<unit>_typ.lib``, ``<unit>_WC.lib`` and ``<unit>_BC.lib``, and ``6_final.gds`` of the unit's results folder, which the flow's block support and ``syn/config.mk`` read. The command was ``python3 syn/pnr.py --cores 2 --work <work> --partial --target finish cal_fce``, and we stopped it in detailed routing for time, so it has no sign-off report. The paths between the two units were timed by hand after global routing, with the block pair section of ``syn/signoff.tcl`` sourced in OpenROAD on ``5_1_grt.odb`` with both corners' libraries and the global routing parasitics:
+The fourth trial holds two connected units. ``cal_result_arb`` was laid out again for it with ``python3 syn/pnr.py --cores 2 --work <work> cal_result_arb`` and signed off with the figures above, in 17 minutes and 1.5 GB. The miss tracker came from its signed-off run. A copy of an abstract needs ``<unit>.lef``, the timing models ``<unit>_typ.lib``, ``<unit>_WC.lib`` and ``<unit>_BC.lib``, and ``6_final.gds`` of the unit's results folder, which the flow's block support and ``syn/config.mk`` read. The command was ``python3 syn/pnr.py --cores 2 --work <work> --partial --target finish cal_fce``. It is the first run whose sign-off report has the worst path between each pair of placed blocks. We also timed those paths after global routing, with the same section of ``syn/signoff.tcl`` sourced in OpenROAD on ``5_1_grt.odb`` with both corners' libraries and the global routing parasitics:
 
 | Paths | Setup worst slack, WC and BC | Hold worst slack, WC and BC |
 |---|---|---|
-| ``u_miss_tracker`` to ``u_result_arb`` | +1,337.3 ps and +1,644.3 ps | +661.7 ps and +647.7 ps |
-| ``u_result_arb`` to ``u_miss_tracker`` | +1,995.7 ps and +2,248.7 ps | +206.4 ps and +157.5 ps (``arb_tracker_pipe_done``) |
+| ``u_miss_tracker`` to ``u_result_arb``, sign-off | +1,384.1 ps and +1,687.8 ps | +583.8 ps and +584.8 ps |
+| ``u_result_arb`` to ``u_miss_tracker``, sign-off | +1,984.2 ps and +2,210.3 ps | +216.3 ps and +177.9 ps |
+| ``u_miss_tracker`` to ``u_result_arb``, global routing | +1,337.3 ps and +1,644.3 ps | +661.7 ps and +647.7 ps |
+| ``u_result_arb`` to ``u_miss_tracker``, global routing | +1,995.7 ps and +2,248.7 ps | +206.4 ps and +157.5 ps (``arb_tracker_pipe_done``) |
 
-Every path between the units is timed through the unit models at both corners, with the clock latency of each unit inside its model. The top-level clock tree does not balance the units against each other. It reaches the clock pin of the miss tracker at 218.0 ps and that of the result arbiter at 134.6 ps (WC), of which 94 ps is the wire to the miss tracker's pin. Hold between units has margin here, but the skew can grow with the distances of the whole die.
+Every path between the units is timed through the unit models at both corners, with the clock latency of each unit inside its model. The top-level clock tree does not balance the units against each other. After global routing it reaches the clock pin of the miss tracker at 218.0 ps and that of the result arbiter at 134.6 ps (WC), of which 94 ps is the wire to the miss tracker's pin. Hold between units has margin here, but the skew can grow with the distances of the whole die. The pins of a unit are placed by its own run, which does not know its neighbours. Most of the miss tracker's pins toward the result arbiter sit on its far edge, so those nets cross the unit on M8.
 
-The detailed router is the limit of the top assembly. Its initial route took 18.5 minutes on 2 threads for 180 nets in this 0.024 mm2 die, against 29 minutes on 3 threads for the 30,954 nets of the miss tracker in 0.011 mm2, and the first repair iteration took about 2 minutes per tenth of the die for 41 violations. The router works through the die tile by tile, so its time follows the die area rather than the number of nets. The flow steps before it took 4 minutes.
+The detailed router is the limit of the top assembly. Its initial route took 18.5 minutes on 2 threads for 180 nets in this 0.024 mm2 die, against 29 minutes on 3 threads for the 30,954 nets of the miss tracker in 0.011 mm2, and the one repair iteration that cleared the 41 violations took another 20.6 minutes. The router works through the die tile by tile, so its time follows the die area rather than the number of nets. Detailed routing took 39 minutes of the 46, with 4.1 GB at its peak in the router's log. The steps before it took 4 minutes and the steps after it 2 minutes.
 
-We estimated the die of the whole engine with the floorplan function of ``syn/pnr.py`` and these unit sizes, each a square at the flow's 40% utilization:
+We estimated the die of the whole engine with the floorplan function of ``syn/pnr.py`` and these unit sizes, each the side of a square core as the flow makes it:
 
 | Unit | Side | Source |
 |---|---|---|
@@ -324,7 +326,7 @@ The function gives a die of 1,054.6 x 1,014.1 um (1.07 mm2), of which the units 
 - The result arbiter lands at the lower left corner, about 1,140 um (Manhattan, centre to centre) from the flow cache and 1,260 um from the miss tracker. Repeaters can only go into the 12 um channels, and with the figures of ``syn/rc_top.tcl`` an unbuffered 1.2 mm wire on M8 has an Elmore delay of about 1.3 ns, half the cycle.
 - The update controller brings 5,261 pins onto the 327 um edge of an 82 um unit, about 1,300 a side, and each of its nets has to climb to M8 or M9 inside the 12 um channel beside it. The channel width has not been tried against that density.
 
-From the unit ports of the RTL, the whole top level has about 7,800 nets driven by units and 1,100 driven by input ports, with 19,000 unit pins in all. The die is 45 times the area of the fourth trial. If the router's time follows the area as in the trials, the initial route alone would take about 14 hours on 2 threads, and each repair iteration about as long, which no layout window here allows. Its memory, 4.0 GB in the trial, grew during the route and cannot be scaled with any confidence, so the full run needs a memory measurement on a cut-down die before it is started beside other layouts. The steps before detailed routing took 4 minutes and 0.62 GB in the trial. They handle few cells at the top level, so we expect them to stay short at full size, but global routing on the larger grid has not been measured.
+From the unit ports of the RTL, the whole top level has about 7,800 nets driven by units and 1,100 driven by input ports, with 19,000 unit pins in all. The die is 45 times the area of the fourth trial. If the router's time follows the area as in the trials, the initial route alone would take about 14 hours on 2 threads, and each repair iteration about 15 hours, which no layout window here allows. Its memory, 4.1 GB in the trial, grew during the route and cannot be scaled with any confidence, so the full run needs a memory measurement on a cut-down die before it is started beside other layouts. The steps before detailed routing took 4 minutes and 0.62 GB in the trial. They handle few cells at the top level, so we expect them to stay short at full size, but global routing on the larger grid has not been measured.
 
 Known issues
 ------------
@@ -332,7 +334,7 @@ Known issues
 Each line is a missed target, a failing test, an unbuilt feature or a known weakness, with its reason.
 
 - The capacity trace meets the hit ratio target by 0.02% (``fce_zipf_capacity``, 90.02%). At seed 32 its 200,000 headers touch 19,953 flows and the rule search ran 19,956 times, so nearly every miss is the first header of a new flow and no cache could do better on this trace. The trace follows the flow statistics of the reference document "Hardware acceleration of traffic classifiers" (chapter on flow caching), where most flows are short. Earlier draws of the same trace definition, from the shared random stream, touched between about 19,500 and 24,000 flows, so the figure passes or misses with the draw, not with the design. The seed is the one the test has always used.
-- Layout is closed with the unit or block grid for ``cal_result_arb``, ``cal_miss_tracker`` and the blocks ``cal_cache_state_bank``, ``cal_frag_park_bank`` and ``cal_parser_walk`` only. ``cal_update_ctrl`` missed after two attempts (its best run reached detailed routing). ``cal_rule_search`` and ``cal_hash`` were stopped for time in their first attempts, in detailed placement and in detailed routing, and the RTL changes that each needed before a second attempt are made (see below), but neither has been laid out again. ``cal_regs`` must be laid out again with the unit grid and its new RTL. The parser block ``cal_parser_tail``, and the unit runs of ``cal_parser``, ``cal_flow_cache`` and ``cal_frag_table`` with their blocks placed, are still to be made. The top assembly has been tried on ``cal_miss_tracker`` and ``cal_result_arb`` up to detailed routing, with the paths between them timed after global routing only, and the router's time on the whole die is estimated at about 14 hours for its initial route on 2 threads (see Layout results). The gate-level netlist test and the reset check from X of the release rules have not been run on a laid-out netlist.
+- Layout is closed with the unit or block grid for ``cal_result_arb``, ``cal_miss_tracker`` and the blocks ``cal_cache_state_bank``, ``cal_frag_park_bank`` and ``cal_parser_walk`` only. ``cal_update_ctrl`` missed after two attempts (its best run reached detailed routing). ``cal_rule_search`` and ``cal_hash`` were stopped for time in their first attempts, in detailed placement and in detailed routing, and the RTL changes that each needed before a second attempt are made (see below), but neither has been laid out again. ``cal_regs`` must be laid out again with the unit grid and its new RTL. The parser block ``cal_parser_tail``, and the unit runs of ``cal_parser``, ``cal_flow_cache`` and ``cal_frag_table`` with their blocks placed, are still to be made. The top assembly has been tried on ``cal_miss_tracker`` and ``cal_result_arb`` to a finished layout, not signed off because it is partial, and the router's time on the whole die is estimated at about 14 hours for its initial route on 2 threads (see Layout results). The gate-level netlist test and the reset check from X of the release rules have not been run on a laid-out netlist.
 - ``cal_rule_search`` now registers the rule store rows that it sends to the update controller, so ``search_update_bank_rdata``, which missed setup by 216 ps after placement repair in the first layout of the unit, starts at a flop, and the update controller takes the rows one cycle later. ``python3 syn/synth.py --top cal_rule_search --list rtl/cal_fce.f`` gives 40,560 cells, 4,116 flops and +758.3 ps before placement. The unit is now 560 cells past the 40,000 that one layout run handles here, and the register added 1,482 flops. ``search_update_mask_rdata``, ``search_update_act_rdata`` and ``search_arb_act_data`` still leave straight from their macros and have been timed before placement only (+1,515.1 ps to +1,604.8 ps, the same margin the store rows had before they failed after placement). ``search_arb_act_data`` cannot take a register without lengthening the hit latency.
 - The register read of ``cal_hash`` now comes from a register loaded in the setup phase of the APB transfer, so no port path ends at its read data, and reads keep one wait state. ``make synth SYN_TOP=cal_hash`` gives +522.2 ps, against +351.6 ps before. Its worst path is now the cache set hash from ``parser_result_s7`` to ``hash_cache_set_s7``, an input-to-output path that keeps 40% of the cycle in a unit run. The read path lost about 375 ps between synthesis and global routing in the first attempt, so the set hashes may come to about +150 ps after layout. The unit has not been laid out again.
 - The parser blocks now register their outputs inside them (the S3 and S6 walk registers in ``cal_parser_walk``, the S7 result register in ``cal_parser_tail``). The first layout of ``cal_parser_walk``, with the walk register outside, missed setup at the slow corner by 66.3 ps on ``walk_q`` to ``walk_out``, and the second signed off with +242.9 ps. ``cal_parser_tail`` has not been laid out.
