@@ -43,6 +43,10 @@ class cal_frag_series;
   int range_end[$];
   int total_len;
   bit phantom;  // may or may not exist, see FRAG_ROUTE_EITHER
+  int timeout_low;  // FRAG_TIMEOUT and FRAG_PRESCALE values seen while the series lived
+  int timeout_high;
+  int prescale_low;
+  int prescale_high;
 
   bit first_seen;
   bit carries_tag;  // first fragment carries the entry through the cache, entry reserved
@@ -69,6 +73,10 @@ class cal_frag_series;
     free_max = sweep_max;
     total_len = -1;
     phantom = 1'b0;
+    timeout_low = timeout;
+    timeout_high = timeout;
+    prescale_low = prescale;
+    prescale_high = prescale;
     first_seen = 1'b0;
     carries_tag = 1'b0;
     first_cycle = -1;
@@ -77,6 +85,27 @@ class cal_frag_series;
     result = '0;
     last_done = -1;
     timed_out = 1'b0;
+  endfunction
+
+  // The specification does not say whether a live series ages by the values at its allocation
+  // or by the current ones, so both edges are widened to every value seen, with one tick of the
+  // largest prescale on each side for a tick cut short or stretched by the write.
+  function void widen(int timeout, int prescale);
+    longint tick_low;
+    longint tick_high;
+    longint previous_sweep;
+    if (timeout < timeout_low) timeout_low = timeout;
+    if (timeout > timeout_high) timeout_high = timeout;
+    if (prescale < prescale_low) prescale_low = prescale;
+    if (prescale > prescale_high) prescale_high = prescale;
+    previous_sweep = sweep_max;
+    tick_low = longint'(prescale_low) + 1;
+    tick_high = longint'(prescale_high) + 1;
+    expire_min = alloc_cycle + longint'(timeout_low) * tick_low + 1 - tick_high -
+        CAL_FRAG_EDGE_MARGIN;
+    expire_max = alloc_cycle + (longint'(timeout_high) + 2) * tick_high + CAL_FRAG_EDGE_MARGIN;
+    sweep_max = expire_max + CAL_FRAG_D_OFFSET + CAL_FRAG_SWEEP_BOUND;
+    if (free_max >= previous_sweep) free_max = sweep_max;
   endfunction
 
   function bit complete();
@@ -248,6 +277,26 @@ class cal_model_frag;
   // A cache hash key write clears every series. The engine is empty then.
   function void clear();
     entries.delete();
+  endfunction
+
+  // A FRAG_TIMEOUT or FRAG_PRESCALE write. A series that may already be expired but is not surely
+  // freed could be revived by a larger value, so the tests make no such write while one exists.
+  function string config_change(longint now, int old_timeout, int old_prescale, int timeout,
+                                int prescale);
+    string message;
+    bit larger;
+    message = "";
+    larger  = timeout > old_timeout || prescale > old_prescale;
+    foreach (entries[index]) begin
+      if (now >= entries[index].free_max || entries[index].surely_closed(now)) continue;
+      if (larger && now + CAL_FRAG_D_OFFSET + CAL_FRAG_EDGE_MARGIN >= entries[index].expire_min) begin
+        message = $sformatf("timeout register written while series %0d may be expired",
+                            entries[index].serial);
+      end else begin
+        entries[index].widen(timeout, prescale);
+      end
+    end
+    return message;
   endfunction
 
   function int open_waits();

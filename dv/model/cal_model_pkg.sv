@@ -229,6 +229,7 @@ package cal_model_pkg;
     longint unsigned lost_events[NUM_COUNTERS];
     bit reset_tail;  // no transfer completed since reset
     int outstanding;
+    int frag_firsts_in_update;  // first fragments accepted while an update may be in flight
 
     // Fragment table, and the cycle the testbench is in
     cal_model_frag frag;
@@ -307,6 +308,7 @@ package cal_model_pkg;
       cycle_held = '0;
       reset_tail = 1'b1;
       outstanding = 0;
+      frag_firsts_in_update = 0;
       frag.reset();
     endfunction
 
@@ -674,6 +676,7 @@ package cal_model_pkg;
         cache_lookup(expected.parse.key, expected.rule, expected.set, expected.hit, expected.evict);
       end
       if (route.kind == FRAG_ROUTE_FIRST) begin
+        if (update_may_run) frag_firsts_in_update++;
         frag.write_back(int'(header.handle), '{
                         action: expected.action,
                         queue: expected.queue,
@@ -894,9 +897,16 @@ package cal_model_pkg;
         port_cfg[word].rss_set = data[12:8];
       end else if (addr == REG_DEFAULT_ACTION) default_action = data[15:0];
       else if (addr == REG_EXCEPTION_ACTION) exception_action = data[15:0];
-      else if (addr == REG_FRAG_TIMEOUT) frag_timeout = data[15:0];
-      else if (addr == REG_FRAG_PRESCALE) frag_prescale = data[15:0];
-      else if (addr == REG_RSS_CTRL) begin
+      else if (addr == REG_FRAG_TIMEOUT || addr == REG_FRAG_PRESCALE) begin
+        int old_timeout;
+        int old_prescale;
+        old_timeout  = int'(frag_timeout);
+        old_prescale = int'(frag_prescale);
+        if (addr == REG_FRAG_TIMEOUT) frag_timeout = data[15:0];
+        else frag_prescale = data[15:0];
+        return frag.config_change(now, old_timeout, old_prescale, int'(frag_timeout),
+                                  int'(frag_prescale));
+      end else if (addr == REG_RSS_CTRL) begin
         if (data[0]) rss_active = !rss_active;
       end else if (in_range(addr, REG_RSS_KEY0, RSS_KEY_WORDS, word)) begin
         for (int index = 0; index < 4; index++)

@@ -645,6 +645,7 @@ module tb_fce;
   `CAL_TESTS(cal_tests_reset_access, cal_tests_reset, "tests/cal_test_reset_access.svh")
   `CAL_TESTS(cal_tests_relocate, cal_tests_common, "tests/cal_test_relocate.svh")
   `CAL_TESTS(cal_tests_frag_wb, cal_tests_frag, "tests/cal_test_frag_wb.svh")
+  `CAL_TESTS(cal_tests_frag_stress, cal_tests_frag, "tests/cal_test_frag_stress.svh")
 
   initial begin
     int seed;
@@ -720,6 +721,9 @@ module tb_fce;
       "relocate": `CAL_RUN(cal_tests_relocate, test_relocate)
       "frag_wb_blocked": `CAL_RUN(cal_tests_frag_wb, test_frag_wb_blocked)
       "frag_second_first": `CAL_RUN(cal_tests_frag_wb, test_frag_second_first)
+      "frag_update_churn": `CAL_RUN(cal_tests_frag_stress, test_frag_update_churn)
+      "frag_timeout_change": `CAL_RUN(cal_tests_frag_stress, test_frag_timeout_change)
+      "frag_key_bytes": `CAL_RUN(cal_tests_frag_stress, test_frag_key_bytes)
       default: $fatal(1, "unknown test %s", test_name);
     endcase
     finish_test();
