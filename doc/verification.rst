@@ -67,6 +67,7 @@ The specification leaves some fragment outcomes to timing. For those the model k
 * A waiting fragment may leave with ``FRAG_TIMEOUT`` when its result is transferred after the earliest expiry, unless the first fragment's result left the engine more than the release bound (1,024 cycles, below) before that expiry. In tests that keep ``res_ready`` high, it must also be transferred within 256 cycles of the time by which its series was surely freed, by the sweep or by a lookup.
 * ``FRAG_PARK_FULL`` is predicted when 64 fragments are parked for certain, that is, their series has no first fragment yet. ``FRAG_SET_FULL`` is predicted when four ways of the set hold a series or a reservation for certain.
 * A fragment that overlaps a complete series which may already have been freed is allowed ``FRAG_OVERLAP`` or a new series, in which it waits and later times out.
+* The specification does not say whether a series that is live when ``FRAG_TIMEOUT`` or ``FRAG_PRESCALE`` is written ages by the values of its allocation or by the current ones. A write therefore widens both edges of every live series to the smallest and largest values it has seen, with one tick of the largest prescale added on each side for a tick that the write cuts short or stretches. A write that raises either register while a series may already be expired, but is not surely freed, is reported as an error, because a longer lifetime could revive it. Series allocated after the write use the new values alone.
 
 A lookup inside a timeout window, a set that may or may not be full and a park pool that may or may not be full are reported as errors, because the tests are built to avoid them. The tests pick fragment IDs so that a set never holds more than two series or reservations they did not intend, keep fewer than 56 fragments waiting, and keep every arrival of a series well inside its lifetime or well after it. The pieces that a test cuts can be empty or shorter than the minimum frame. Such a frame is padded, and the test sets its IP length back to the piece. An overlapping piece that ``frag_series`` makes up lies 8 bytes into a piece of 16 bytes or more, so it never spans an empty range alone. Empty ranges inside and at the edges of recorded ranges have their own directed test, ``frag_empty_ranges``.
 
@@ -501,6 +502,15 @@ Every test runs ``tb_fce`` with a fixed seed from ``dv/tests.list``, from random
    * - ``frag_second_first``
      - Twenty-four rounds of six datagrams in which two first fragments of one series follow a parked piece of it, 0 to 3 cycles apart: clean and clean, clean and coded, coded and clean, clean and empty, empty and clean, coded and empty. Half the flows are warm, so a clean first fragment can hit and write back within a few cycles of the second one's D. The second first fragment must get ``FRAG_OVERLAP``, and the parked piece and the last piece the first one's result. The test fails if a write-back is ever written into a series whose result is already known (``frag_wb_known_cover``).
      - ``frag_wb_known_cycles``, ``frag_second_pairs``
+   * - ``frag_update_churn_seed1``, ``2``
+     - Forty rounds, each of four datagrams of 3 to 5 shuffled pieces, two of cached flows and two of new ones, mixed with unfragmented headers of the same flows, ``res_ready`` high 85% of cycles. During the traffic one or two commands change the top rule of a round flow: an insert at top priority with a new action, a delete, or a delete whose index is reused at once by an insert for the same or another round flow, retried through ``BUSY`` while the delete's scrub runs. One round in three holds the result port for 100 to 400 cycles across the commands, and one in four adds a datagram without its first fragment. Every first fragment gets the rule set of its acceptance, every parked piece the first fragment's result, and the orphaned pieces ``FRAG_TIMEOUT``. The test fails unless a first fragment was accepted while an update was in flight and an index was reused.
+     - ``frag_firsts_in_update``, ``frag_churn_index_reuses``, ``frag_churn_busy_retries``
+   * - ``frag_timeout_change``
+     - Sixteen rounds on a chain of ``FRAG_PRESCALE`` and ``FRAG_TIMEOUT`` pairs, six fixed (a smaller prescale, a larger prescale with a smaller timeout, a timeout below the age of the parked series, both changed, prescale 0, prescale 383) and ten random, with lifetimes of 300 to 4,000 cycles. In each round two complete datagrams, two without their first fragment and two whose first fragment is held back park under the old pair. The pair is written while they wait, the held-back first fragments follow where the model can still decide them, and two complete and two orphaned datagrams then run under the new pair alone. ``res_ready`` is always high, so every orphaned piece must leave with ``FRAG_TIMEOUT`` within 256 cycles of the time by which its series was surely freed, and the number of timeouts must equal the orphaned pieces.
+     - ``frag_config_rounds``, ``frag_late_firsts``, ``frag_timeouts``
+   * - ``frag_key_bytes``
+     - Two rounds over the 38 bytes of the series key. For each byte a second datagram differs from the first in that byte alone (IPv6 for the high address and ID bytes, IPv4 or IPv6 for the low ones, IPv4 for the protocol) and is drawn so that both series fall in one set, with its own ports so that its first fragment matches its own exact rule. The version byte pairs an IPv4 series with protocol 0 and an IPv6 series of the same addresses and ID, which lie in different sets unless the hash puts them together. Both datagrams use the same pieces, their middle pieces park first, then both first fragments come, then both last pieces, at 70% ``res_ready``. In IPv6 pairs one parked piece carries another next header, which is not part of the key. Every piece must get its own series' result and nothing may time out.
+     - ``frag_key_pairs``
 
 The two cover points that these tests check are counted by their checkers in ``cal_cover_count_pkg``, because a test cannot read the coverage data file.
 

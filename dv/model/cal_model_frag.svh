@@ -58,6 +58,7 @@ class cal_frag_series;
   longint waiting[$];  // open fragments that take the series result, by order
   longint last_done;
   bit timed_out;
+  longint freed_seen;  // first FRAG_TIMEOUT result of the series, so it was freed by then
 
   function new(int set, int serial, longint now, int timeout, int prescale);
     longint tick;
@@ -85,6 +86,7 @@ class cal_frag_series;
     result = '0;
     last_done = -1;
     timed_out = 1'b0;
+    freed_seen = -1;
   endfunction
 
   // The specification does not say whether a live series ages by the values at its allocation
@@ -288,7 +290,10 @@ class cal_model_frag;
     message = "";
     larger  = timeout > old_timeout || prescale > old_prescale;
     foreach (entries[index]) begin
-      if (now >= entries[index].free_max || entries[index].surely_closed(now)) continue;
+      if (now >= entries[index].free_max || entries[index].freed_seen >= 0 ||
+          entries[index].surely_closed(now)) begin
+        continue;
+      end
       if (larger && now + CAL_FRAG_D_OFFSET + CAL_FRAG_EDGE_MARGIN >= entries[index].expire_min) begin
         message = $sformatf("timeout register written while series %0d may be expired",
                             entries[index].serial);
@@ -578,6 +583,7 @@ class cal_model_frag;
         queue == 0) begin
       timed_out = 1'b1;
       timeouts_seen++;
+      if (series.freed_seen < 0) series.freed_seen = now;
       if (item.either) either_timeout++;
       if (now - item.accept_cycle > park_max) park_max = now - item.accept_cycle;
       if (now - series.sweep_max > timeout_late_max) timeout_late_max = now - series.sweep_max;

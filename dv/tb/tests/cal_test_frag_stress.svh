@@ -87,7 +87,7 @@ task automatic test_frag_update_churn();
     second_at  = -1;
     if ($urandom_range(1) == 0) second_at = $urandom_range(80, 1);
     fork
-      frag_batch_send(2);
+      frag_batch_send(6);
       begin
         wait_cycles(command_at);
         for (int step = 0; step < 2; step++) begin
@@ -275,7 +275,9 @@ task automatic test_frag_timeout_change();
     frag_accepted(start);
     delay = old_config.timeout * (old_config.prescale + 1) / 2 - 120;
     if (delay < 10) delay = 10;
-    delay = $urandom_range(delay, 10);
+
+    // The third pair cuts the timeout below the age of the parked series, so it waits longest
+    if (round != 2) delay = $urandom_range(delay, 10);
     wait_cycles(delay);
     if ((cycle - start) / (old_config.prescale + 1) > new_config.timeout) below_age++;
     if (new_config.timeout * (new_config.prescale + 1) < old_config.timeout * (old_config.prescale + 1)) shorter++;
@@ -307,10 +309,16 @@ task automatic test_frag_timeout_change();
     frag_unclaim_all();
     drain();
 
-    // Every series of the round surely freed before the next write
+    // Every series of the round closed or freed before the next write. A series whose pieces
+    // left with FRAG_TIMEOUT was freed, and a complete one is closed once its results are out.
+    wait_cycles(CAL_FRAG_WRITEBACK_SLACK + 16);
     freed = cycle;
     foreach (model.frag.entries[index]) begin
-      if (model.frag.entries[index].free_max > freed) freed = model.frag.entries[index].free_max;
+      cal_frag_series series;
+      series = model.frag.entries[index];
+      if (series.freed_seen < 0 && !series.surely_closed(cycle) && series.free_max > freed) begin
+        freed = series.free_max;
+      end
     end
     while (cycle <= freed) @(posedge clk);
   end
