@@ -67,7 +67,7 @@ The specification leaves some fragment outcomes to timing. For those the model k
 * A waiting fragment may leave with ``FRAG_TIMEOUT`` when its result is transferred after the earliest expiry, unless the first fragment's result left the engine more than the release bound (1,024 cycles, below) before that expiry. In tests that keep ``res_ready`` high, it must also be transferred within 256 cycles of the time by which its series was surely freed, by the sweep or by a lookup.
 * ``FRAG_PARK_FULL`` is predicted when 64 fragments are parked for certain, that is, their series has no first fragment yet. ``FRAG_SET_FULL`` is predicted when four ways of the set hold a series or a reservation for certain.
 * A fragment that overlaps a complete series which may already have been freed is allowed ``FRAG_OVERLAP`` or a new series, in which it waits and later times out.
-* The specification does not say whether a series that is live when ``FRAG_TIMEOUT`` or ``FRAG_PRESCALE`` is written ages by the values of its allocation or by the current ones. A write therefore widens both edges of every live series to the smallest and largest values it has seen, with one tick of the largest prescale added on each side for a tick that the write cuts short or stretches. A write that raises either register while a series may already be expired, but is not surely freed, is reported as an error, because a longer lifetime could revive it. Series allocated after the write use the new values alone.
+* The specification does not say whether a series that is live when ``FRAG_TIMEOUT`` or ``FRAG_PRESCALE`` is written ages by the values of its allocation or by the current ones. A write therefore widens both edges of every live series to the smallest and largest values it has seen, with one tick of the largest prescale added on each side for a tick that the write cuts short or stretches. A write that raises either register while a series may already be expired, but is not surely freed, is reported as an error, because a longer lifetime could revive it. A series counts as freed from the transfer of its first piece with ``FRAG_TIMEOUT``, because a piece leaves with that code only once its series is freed. Series allocated after the write use the new values alone.
 
 A lookup inside a timeout window, a set that may or may not be full and a park pool that may or may not be full are reported as errors, because the tests are built to avoid them. The tests pick fragment IDs so that a set never holds more than two series or reservations they did not intend, keep fewer than 56 fragments waiting, and keep every arrival of a series well inside its lifetime or well after it. The pieces that a test cuts can be empty or shorter than the minimum frame. Such a frame is padded, and the test sets its IP length back to the piece. An overlapping piece that ``frag_series`` makes up lies 8 bytes into a piece of 16 bytes or more, so it never spans an empty range alone. Empty ranges inside and at the edges of recorded ranges have their own directed test, ``frag_empty_ranges``.
 
@@ -1516,3 +1516,30 @@ The five tests ``store_full``, ``fill_slot``, ``held_update``, ``frag_merge_time
      - ``reset_access``
 
 The two stall cycles of a ``fill_slot`` round match one forced install slot and one forced fill slot. The ports cannot show which slot was taken, so only the ``forced_fill_slot`` cover point shows that the fill was forced.
+
+The four tests ``frag_update_churn_seed1`` and ``2``, ``frag_timeout_change`` and ``frag_key_bytes`` came after that run. They were run on their own with ``make test TESTS='^fce_frag_(update_churn_seed1|update_churn_seed2|timeout_change|key_bytes)$'`` and passed, with every checker bound. Their figures:
+
+.. list-table::
+   :header-rows: 1
+   :widths: 50 20 30
+
+   * - Figure
+     - Value
+     - Test
+   * - first fragments accepted while an update was in flight, seeds 1 and 2
+     - 45 and 35
+     - ``frag_update_churn``
+   * - indexes reused by an insert while their delete was in flight, seeds 1 and 2
+     - 7 and 6, with 324 and 277 ``BUSY`` answers before the insert was taken
+     - ``frag_update_churn``
+   * - register pairs written while series were parked
+     - 16, of which 10 shortened the lifetime and 2 set a timeout below the age of the parked series
+     - ``frag_timeout_change``
+   * - held-back first fragments sent after the write, parked pieces timed out
+     - 16, and 243 pieces timed out as predicted
+     - ``frag_timeout_change``
+   * - series key pairs that differ in one byte, in one set
+     - 74 of 76, 58 of them IPv6 pairs with a parked piece of another next header
+     - ``frag_key_bytes``
+
+The same testbench binary was also run directly with more rounds on other seeds: ``+test=frag_update_churn +rounds=250`` at seeds 81, 82 and 86, ``+test=frag_timeout_change +rounds=60`` at seeds 83 and 85, and ``+test=frag_key_bytes +rounds=6`` at seed 84. Every run passed. They reused indexes 71, 87 and 79 times at seeds 81, 82 and 86, with 274, 231 and 269 first fragments accepted during an update, wrote 60 register pairs a run with 7 and 11 timeouts set below the age of parked series, and sent 228 key pairs, 222 of them in one set.
