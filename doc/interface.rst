@@ -614,6 +614,8 @@ Timeouts
 
 Series age in ticks of ``FRAG_PRESCALE`` + 1 cycles. The age of a series is the number of ticks since the cycle in which it was allocated at D, and the series is expired from the first cycle in which its age exceeds ``FRAG_TIMEOUT``. That cycle lies between ``FRAG_TIMEOUT`` * (``FRAG_PRESCALE`` + 1) + 1 and (``FRAG_TIMEOUT`` + 1) * (``FRAG_PRESCALE`` + 1) cycles after the allocation. An expired series is not live. A lookup at D frees every expired series of its set, its own or another key's, and a way freed so can take the lookup's new series in the same cycle unless it is reserved. Otherwise a background sweep frees it, at the latest 1,538 cycles after the cycle in which it became expired, because the sweep visits every set that holds a live series at least once in every 1,536 cycles (64 sets of at most 24 cycles each). Each parked fragment of a freed series leaves with ``FRAG_TIMEOUT``, ``EXCEPTION_ACTION`` and queue 0.
 
+A write to ``FRAG_TIMEOUT`` or ``FRAG_PRESCALE`` applies to every series allocated after it completes. A series that is live when the write completes may age by the old values or by the new ones, so it expires at a cycle between the bounds that the two give. A series that had reached the old timeout and was not yet freed may still be freed after a write that raises either value, or may stay live, and the outcome is free. Software that needs exact timeouts writes these registers while no series is live.
+
 Registers
 ---------
 

@@ -67,6 +67,7 @@ The specification leaves some fragment outcomes to timing. For those the model k
 * A waiting fragment may leave with ``FRAG_TIMEOUT`` when its result is transferred after the earliest expiry, unless the first fragment's result left the engine more than the release bound (1,024 cycles, below) before that expiry. In tests that keep ``res_ready`` high, it must also be transferred within 256 cycles of the time by which its series was surely freed, by the sweep or by a lookup.
 * ``FRAG_PARK_FULL`` is predicted when 64 fragments are parked for certain, that is, their series has no first fragment yet. ``FRAG_SET_FULL`` is predicted when four ways of the set hold a series or a reservation for certain.
 * A fragment that overlaps a complete series which may already have been freed is allowed ``FRAG_OVERLAP`` or a new series, in which it waits and later times out.
+* The specification does not say whether a series that is live when ``FRAG_TIMEOUT`` or ``FRAG_PRESCALE`` is written ages by the values of its allocation or by the current ones. A write therefore widens both edges of every live series to the smallest and largest values it has seen, with one tick of the largest prescale added on each side for a tick that the write cuts short or stretches. A write that raises either register while a series may already be expired, but is not surely freed, is reported as an error, because a longer lifetime could revive it. A series counts as freed from the transfer of its first piece with ``FRAG_TIMEOUT``, because a piece leaves with that code only once its series is freed. Series allocated after the write use the new values alone.
 
 A lookup inside a timeout window, a set that may or may not be full and a park pool that may or may not be full are reported as errors, because the tests are built to avoid them. The tests pick fragment IDs so that a set never holds more than two series or reservations they did not intend, keep fewer than 56 fragments waiting, and keep every arrival of a series well inside its lifetime or well after it. The pieces that a test cuts can be empty or shorter than the minimum frame. Such a frame is padded, and the test sets its IP length back to the piece. An overlapping piece that ``frag_series`` makes up lies 8 bytes into a piece of 16 bytes or more, so it never spans an empty range alone. Empty ranges inside and at the edges of recorded ranges have their own directed test, ``frag_empty_ranges``.
 
@@ -549,6 +550,15 @@ Every test runs ``tb_fce`` with a fixed seed from ``dv/tests.list``, from random
    * - ``reset_frag``
      - Six resets at a random point of a cycle while series have parked pieces and first fragments in flight, under results flowing, at 60% ``res_ready`` or with the result port held. Before every second reset a new cache hash key and a new active and shadow RSS copy are written. A ``STATUS`` read and an ``RSS_TABLE31`` read are put on the bus during reset and must return reset values in the first accesses after it. After the reset no RSS copy is loaded, so queues come from the reset copy, and six flows that share one cache set under the reset key must evict as the model does. The same datagrams are then sent again, parked pieces first, and must be handled as new series. A result for a handle from before the reset is an error.
      -
+   * - ``frag_update_churn_seed1``, ``2``
+     - Forty rounds, each of four datagrams of 3 to 5 shuffled pieces, two of cached flows and two of new ones, mixed with unfragmented headers of the same flows, ``res_ready`` high 85% of cycles. During the traffic one or two commands change the top rule of a round flow: an insert at top priority with a new action, a delete, or a delete whose index is reused at once by an insert for the same or another round flow, retried through ``BUSY`` while the delete's scrub runs. One round in three holds the result port for 100 to 400 cycles across the commands, and one in four adds a datagram without its first fragment. Every first fragment gets the rule set of its acceptance, every parked piece the first fragment's result, and the orphaned pieces ``FRAG_TIMEOUT``. The test fails unless a first fragment was accepted while an update was in flight and an index was reused.
+     - ``frag_firsts_in_update``, ``frag_churn_index_reuses``, ``frag_churn_busy_retries``
+   * - ``frag_timeout_change``
+     - Sixteen rounds on a chain of ``FRAG_PRESCALE`` and ``FRAG_TIMEOUT`` pairs, six fixed (a smaller prescale, a larger prescale with a smaller timeout, a timeout below the age of the parked series, both changed, prescale 0, prescale 383) and ten random, with lifetimes of 300 to 4,000 cycles. In each round two complete datagrams, two without their first fragment and two whose first fragment is held back park under the old pair. The pair is written while they wait, the held-back first fragments follow where the model can still decide them, and two complete and two orphaned datagrams then run under the new pair alone. ``res_ready`` is always high, so every orphaned piece must leave with ``FRAG_TIMEOUT`` within 256 cycles of the time by which its series was surely freed, and the number of timeouts must equal the orphaned pieces.
+     - ``frag_config_rounds``, ``frag_late_firsts``, ``frag_timeouts``
+   * - ``frag_key_bytes``
+     - Two rounds over the 38 bytes of the series key. For each byte a second datagram differs from the first in that byte alone (IPv6 for the high address and ID bytes, IPv4 or IPv6 for the low ones, IPv4 for the protocol) and is drawn so that both series fall in one set, with its own ports so that its first fragment matches its own exact rule. The version byte pairs an IPv4 series with protocol 0 and an IPv6 series of the same addresses and ID, which lie in different sets unless the hash puts them together. Both datagrams use the same pieces, their middle pieces park first, then both first fragments come, then both last pieces, at 70% ``res_ready``. In IPv6 pairs one parked piece carries another next header, which is not part of the key. Every piece must get its own series' result and nothing may time out.
+     - ``frag_key_pairs``
 
 The four tests above from ``register_map`` to ``reset_frag`` were added after the release run of Status below. They were run alone with ``make test TESTS='^fce_(register_map|enable_gate|rss_commit_traffic|reset_frag)$'``. ``register_map``, ``rss_commit_traffic`` and ``reset_frag`` passed (6,764, 54,720 and 55,352 checks). In ``rss_commit_traffic`` 34 of the 40 commits completed in a cycle with an acceptance and 74 shadow writes were refused, and in ``reset_frag`` 49 fragments were waiting on their series when the six resets fell. ``enable_gate`` first failed. ``STALL`` read 5 below the model in every round while the header waited, and equal to it after the final drain. The read check of each low word at its completion had passed, and the difference came from the testbench, whose counter check compared the 64-bit value read with the model's count after the high-word read, while a waiting header kept counting. The check now takes the model's count at each low-word read, and ``make test`` of the eight counter, register and reset tests (``fce_enable_gate``, ``fce_register_map``, ``fce_reset``, ``fce_profiles`` and the four ``fce_counters`` tests) passed with it. In the passing run a header was accepted in the cycle of the clear in 10 rounds, a result was held in 4 and a cache key write was refused in 4.
 
@@ -1556,3 +1566,30 @@ The five tests ``store_full``, ``fill_slot``, ``held_update``, ``frag_merge_time
      - ``reset_access``
 
 The two stall cycles of a ``fill_slot`` round match one forced install slot and one forced fill slot. The ports cannot show which slot was taken, so only the ``forced_fill_slot`` cover point shows that the fill was forced.
+
+The four tests ``frag_update_churn_seed1`` and ``2``, ``frag_timeout_change`` and ``frag_key_bytes`` came after that run. They were run on their own with ``make test TESTS='^fce_frag_(update_churn_seed1|update_churn_seed2|timeout_change|key_bytes)$'`` and passed, with every checker bound. Their figures:
+
+.. list-table::
+   :header-rows: 1
+   :widths: 50 20 30
+
+   * - Figure
+     - Value
+     - Test
+   * - first fragments accepted while an update was in flight, seeds 1 and 2
+     - 45 and 35
+     - ``frag_update_churn``
+   * - indexes reused by an insert while their delete was in flight, seeds 1 and 2
+     - 7 and 6, with 324 and 277 ``BUSY`` answers before the insert was taken
+     - ``frag_update_churn``
+   * - register pairs written while series were parked
+     - 16, of which 10 shortened the lifetime and 2 set a timeout below the age of the parked series
+     - ``frag_timeout_change``
+   * - held-back first fragments sent after the write, parked pieces timed out
+     - 16, and 243 pieces timed out as predicted
+     - ``frag_timeout_change``
+   * - series key pairs that differ in one byte, in one set
+     - 74 of 76, 58 of them IPv6 pairs with a parked piece of another next header
+     - ``frag_key_bytes``
+
+The same testbench binary was also run directly with more rounds on other seeds: ``+test=frag_update_churn +rounds=250`` at seeds 81, 82 and 86, ``+test=frag_timeout_change +rounds=60`` at seeds 83 and 85, and ``+test=frag_key_bytes +rounds=6`` at seed 84. Every run passed. They reused indexes 71, 87 and 79 times at seeds 81, 82 and 86, with 274, 231 and 269 first fragments accepted during an update, wrote 60 register pairs a run with 7 and 11 timeouts set below the age of parked series, and sent 228 key pairs, 222 of them in one set.

@@ -648,6 +648,7 @@ module tb_fce;
   `CAL_TESTS(cal_tests_frag_wb, cal_tests_frag, "tests/cal_test_frag_wb.svh")
   `CAL_TESTS(cal_tests_registers, cal_tests_profiles, "tests/cal_test_registers.svh")
   `CAL_TESTS(cal_tests_reset_frag, cal_tests_frag, "tests/cal_test_reset_frag.svh")
+  `CAL_TESTS(cal_tests_frag_stress, cal_tests_frag, "tests/cal_test_frag_stress.svh")
 
   initial begin
     int seed;
@@ -727,6 +728,9 @@ module tb_fce;
       "enable_gate": `CAL_RUN(cal_tests_registers, test_enable_gate)
       "rss_commit_traffic": `CAL_RUN(cal_tests_registers, test_rss_commit_traffic)
       "reset_frag": `CAL_RUN(cal_tests_reset_frag, test_reset_frag)
+      "frag_update_churn": `CAL_RUN(cal_tests_frag_stress, test_frag_update_churn)
+      "frag_timeout_change": `CAL_RUN(cal_tests_frag_stress, test_frag_timeout_change)
+      "frag_key_bytes": `CAL_RUN(cal_tests_frag_stress, test_frag_key_bytes)
       default: $fatal(1, "unknown test %s", test_name);
     endcase
     finish_test();
