@@ -38,6 +38,7 @@ dv/sva/cal_tracker_pool_sva.sv
 dv/sva/cal_tracker_arbiter_sva.sv
 dv/sva/cal_rule_search_sva.sv
 dv/sva/cal_search_groups_sva.sv
+dv/sva/cal_search_match_sva.sv
 dv/sva/cal_search_probe_sva.sv
 dv/sva/cal_update_ctrl_sva.sv
 dv/sva/cal_update_store_sva.sv

@@ -29,6 +29,7 @@ rtl/cal_flow_cache.sv
 rtl/cal_result_arb.sv
 rtl/cal_search_hash.sv
 rtl/cal_search_groups.sv
+rtl/cal_search_match.sv
 rtl/cal_search_probe.sv
 rtl/cal_rule_search.sv
 rtl/cal_update_reloc.sv

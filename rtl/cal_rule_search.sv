@@ -106,6 +106,10 @@ module cal_rule_search
   cal_store_row_t [     STORE_BANKS-1:0]                      bank_rows;
   logic           [     STORE_BANKS-1:0]                      update_read_q;
   cal_store_row_t [     STORE_BANKS-1:0]                      update_rows_q;
+  logic                                                       update_mask_read_q;
+  cal_key_t                                                   update_mask_q;
+  logic                                                       update_act_read_q;
+  cal_act_entry_t                                             update_act_q;
   logic                                                       act_enable;
   logic                                                       act_write;
   logic           [RULE_INDEX_WIDTH-1:0]                      act_addr;
@@ -256,7 +260,22 @@ module cal_rule_search
       .rdata(mask_rdata)
   );
 
-  assign search_update_mask_rdata = mask_rdata;
+  // The update controller takes the mask from a register, as it takes the store rows below.
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      update_mask_read_q <= 1'b0;
+    end else begin
+      update_mask_read_q <= update_search_mask_read;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (update_mask_read_q) begin
+      update_mask_q <= mask_rdata;
+    end
+  end
+
+  assign search_update_mask_rdata = update_mask_q;
 
   // RULE STORE BANKS
   // The update controller raises its hold two cycles before it drives a bank, so no probe
@@ -358,9 +377,26 @@ module cal_rule_search
       .rdata(act_rdata)
   );
 
-  assign act_entry               = cal_act_entry_t'(act_rdata);
-  assign search_arb_act_data     = act_entry.action;
-  assign search_update_act_rdata = act_entry;
+  assign act_entry           = cal_act_entry_t'(act_rdata);
+  assign search_arb_act_data = act_entry.action;
+
+  // The hit read feeds the result port register in cycle 11, so only the update controller's
+  // reads go through a register.
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      update_act_read_q <= 1'b0;
+    end else begin
+      update_act_read_q <= search_update_act_grant && !update_search_act_write;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (update_act_read_q) begin
+      update_act_q <= act_entry;
+    end
+  end
+
+  assign search_update_act_rdata = update_act_q;
 
   // STARVE
   // A completion that has waited for the action RAM too long, or any waiting update access,

@@ -9,10 +9,7 @@ module cal_search_probe
     // pending rule of the update in flight, seen by searches requested after the update point
     input  logic                                                       patch_valid,
     input  logic                                                       patch_insert,
-    // The kept other-row bits of the pending rule are for the relocation search only.
-    /* verilator lint_off UNUSEDSIGNAL */
     input  cal_store_slot_t                                            patch_slot,
-    /* verilator lint_on UNUSEDSIGNAL */
     input  logic                                                       current_epoch,
     // requests from the decision stage
     input  logic                                                       req_valid,
@@ -111,35 +108,12 @@ module cal_search_probe
   logic complete_take;
   logic [SEARCH_CONTEXT_WIDTH-1:0] complete_ctx;
 
-  // PROBE PIPELINE
-  logic p0_valid_q;
-  logic [SEARCH_CONTEXT_WIDTH-1:0] p0_ctx_q;
-  logic [GROUP_WIDTH-1:0] p0_group_q;
-  cal_key_t p0_value;
-  logic [STORE_ROW_WIDTH-1:0] p0_row_a;
-  logic [STORE_ROW_WIDTH-1:0] p0_row_b;
-
-  logic p1_valid_q;
-  logic [SEARCH_CONTEXT_WIDTH-1:0] p1_ctx_q;
-  logic [GROUP_WIDTH-1:0] p1_group_q;
-  cal_key_t p1_value_q;
-  logic [STORE_ROW_WIDTH-1:0] p1_row_a_q;
-  logic [STORE_ROW_WIDTH-1:0] p1_row_b_q;
-
-  logic p2_valid_q;
-  logic [SEARCH_CONTEXT_WIDTH-1:0] p2_ctx_q;
-  logic [GROUP_WIDTH-1:0] p2_group_q;
-  cal_key_t p2_value_q;
-
-  logic p2_hit;
-  logic [PRIORITY_WIDTH-1:0] p2_priority;
-  logic [RULE_INDEX_WIDTH-1:0] p2_index;
-
-  logic p3_valid_q;
-  logic [SEARCH_CONTEXT_WIDTH-1:0] p3_ctx_q;
-  logic p3_hit_q;
-  logic [PRIORITY_WIDTH-1:0] p3_priority_q;
-  logic [RULE_INDEX_WIDTH-1:0] p3_index_q;
+  // PROBE RESULT
+  logic p3_valid;
+  logic [SEARCH_CONTEXT_WIDTH-1:0] p3_ctx;
+  logic p3_hit;
+  logic [PRIORITY_WIDTH-1:0] p3_priority;
+  logic [RULE_INDEX_WIDTH-1:0] p3_index;
   logic p3_better;
 
   // COMPLETION
@@ -336,7 +310,7 @@ module cal_search_probe
         logic apply_here;
         logic [NUM_GROUPS-1:0] remaining;
         issue_here = issue_valid && (issue_ctx == SEARCH_CONTEXT_WIDTH'(ctx));
-        apply_here = p3_valid_q && (p3_ctx_q == SEARCH_CONTEXT_WIDTH'(ctx));
+        apply_here = p3_valid && (p3_ctx == SEARCH_CONTEXT_WIDTH'(ctx));
 
         if (alloc_valid && (alloc_ctx == SEARCH_CONTEXT_WIDTH'(ctx))) begin
           ctx_active_q[ctx]  <= 1'b1;
@@ -364,8 +338,8 @@ module cal_search_probe
 
         if (apply_here && p3_better) begin
           ctx_found_q[ctx]    <= 1'b1;
-          ctx_priority_q[ctx] <= p3_priority_q;
-          ctx_index_q[ctx]    <= p3_index_q;
+          ctx_priority_q[ctx] <= p3_priority;
+          ctx_index_q[ctx]    <= p3_index;
         end
       end
     end
@@ -378,107 +352,37 @@ module cal_search_probe
   assign mask_read_group = ctx_next_group[issue_ctx];
   assign event_probe     = issue_valid;
 
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      p0_valid_q <= 1'b0;
-      p1_valid_q <= 1'b0;
-      p2_valid_q <= 1'b0;
-      p3_valid_q <= 1'b0;
-    end else begin
-      p0_valid_q <= issue_valid;
-      p1_valid_q <= p0_valid_q;
-      p2_valid_q <= p1_valid_q;
-      p3_valid_q <= p2_valid_q;
-    end
-  end
-
-  always_ff @(posedge clk) begin
-    if (issue_valid) begin
-      p0_ctx_q   <= issue_ctx;
-      p0_group_q <= mask_read_group;
-    end
-  end
-
-  // MASK AND HASH
-  assign p0_value = key_rdata & mask_rdata;
-
-  cal_search_hash u_hash (
-      .value(p0_value),
-      .group(p0_group_q),
-      .row_a(p0_row_a),
-      .row_b(p0_row_b)
+  // PROBE DATA PATH
+  cal_search_match u_match (
+      .clk            (clk),
+      .rst_n          (rst_n),
+      .patch_insert   (patch_insert),
+      .patch_slot     (patch_slot),
+      .ctx_patched    (ctx_patched),
+      .issue_valid    (issue_valid),
+      .issue_ctx      (issue_ctx),
+      .issue_group    (mask_read_group),
+      .key_rdata      (key_rdata),
+      .mask_rdata     (mask_rdata),
+      .bank_read      (bank_read),
+      .bank_row_a     (bank_row_a),
+      .bank_row_b     (bank_row_b),
+      .bank_rdata     (bank_rdata),
+      .result_valid   (p3_valid),
+      .result_ctx     (p3_ctx),
+      .result_hit     (p3_hit),
+      .result_priority(p3_priority),
+      .result_index   (p3_index)
   );
-
-  always_ff @(posedge clk) begin
-    if (p0_valid_q) begin
-      p1_ctx_q   <= p0_ctx_q;
-      p1_group_q <= p0_group_q;
-      p1_value_q <= p0_value;
-      p1_row_a_q <= p0_row_a;
-      p1_row_b_q <= p0_row_b;
-    end
-  end
-
-  // BANK READ
-  assign bank_read  = p1_valid_q;
-  assign bank_row_a = p1_row_a_q;
-  assign bank_row_b = p1_row_b_q;
-
-  always_ff @(posedge clk) begin
-    if (p1_valid_q) begin
-      p2_ctx_q   <= p1_ctx_q;
-      p2_group_q <= p1_group_q;
-      p2_value_q <= p1_value_q;
-    end
-  end
-
-  // COMPARE
-  // Duplicates are refused, so at most one rule of a group matches. A rule being moved can
-  // show in both rows for a while, and then both copies are the same rule. The pending rule
-  // of an insert is one more candidate, and the rule of a pending delete is skipped, for
-  // searches requested after the update point.
-  always_comb begin
-    logic patched;
-    patched     = ctx_patched[p2_ctx_q];
-    p2_hit      = 1'b0;
-    p2_priority = '0;
-    p2_index    = '0;
-    for (int unsigned bank = 0; bank < STORE_BANKS; bank++) begin
-      for (int unsigned slot = 0; slot < STORE_SLOTS; slot++) begin
-        if (bank_rdata[bank][slot].valid && (bank_rdata[bank][slot].group == p2_group_q) &&
-            (bank_rdata[bank][slot].value == p2_value_q) &&
-            !(patched && !patch_insert && (bank_rdata[bank][slot].index == patch_slot.index))) begin
-          p2_hit      = 1'b1;
-          p2_priority = bank_rdata[bank][slot].priority_level;
-          p2_index    = bank_rdata[bank][slot].index;
-        end
-      end
-    end
-    if (patched && patch_insert && patch_slot.valid && (patch_slot.group == p2_group_q) &&
-        (patch_slot.value == p2_value_q)) begin
-      p2_hit      = 1'b1;
-      p2_priority = patch_slot.priority_level;
-      p2_index    = patch_slot.index;
-    end
-  end
-
-  always_ff @(posedge clk) begin
-    if (p2_valid_q) begin
-      p3_ctx_q      <= p2_ctx_q;
-      p3_hit_q      <= p2_hit;
-      p3_priority_q <= p2_priority;
-      p3_index_q    <= p2_index;
-    end
-  end
 
   // APPLY
   always_comb begin
-    p3_better = p3_hit_q;
-    if (ctx_found_q[p3_ctx_q]) begin
-      if (p3_priority_q < ctx_priority_q[p3_ctx_q]) begin
+    p3_better = p3_hit;
+    if (ctx_found_q[p3_ctx]) begin
+      if (p3_priority < ctx_priority_q[p3_ctx]) begin
         p3_better = 1'b0;
-      end else if ((p3_priority_q == ctx_priority_q[p3_ctx_q]) &&
-                   (p3_index_q >= ctx_index_q[p3_ctx_q])) begin
+      end else if ((p3_priority == ctx_priority_q[p3_ctx]) &&
+                   (p3_index >= ctx_index_q[p3_ctx])) begin
         p3_better = 1'b0;
       end
     end

@@ -69,6 +69,7 @@ module cal_update_ctrl
     StateIdle,
     StateMaskWrite,
     StateMaskRead,
+    StateMaskWait,
     StateHash,
     StateRowRead,
     StateRowWait,
@@ -124,6 +125,7 @@ module cal_update_ctrl
   logic act_write_q;
   logic [RULE_INDEX_WIDTH-1:0] act_index_q;
   cal_act_entry_t act_wdata_q;
+  logic act_sent_q;
   logic act_return_q;
   logic act_start;
   logic act_start_write;
@@ -312,8 +314,8 @@ module cal_update_ctrl
   end
 
   // ACTION RAM ACCESS
-  // One access at a time, held until the rule search grants it. Read data comes the cycle
-  // after the grant.
+  // One access at a time, held until the rule search grants it. Read data comes back through
+  // the rule search's read register two cycles after the grant.
   always_comb begin
     act_start       = 1'b0;
     act_start_write = 1'b0;
@@ -347,6 +349,7 @@ module cal_update_ctrl
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       act_valid_q  <= 1'b0;
+      act_sent_q   <= 1'b0;
       act_return_q <= 1'b0;
     end else begin
       if (act_start) begin
@@ -354,7 +357,8 @@ module cal_update_ctrl
       end else if (search_update_act_grant) begin
         act_valid_q <= 1'b0;
       end
-      act_return_q <= search_update_act_grant && !act_write_q;
+      act_sent_q   <= search_update_act_grant && !act_write_q;
+      act_return_q <= act_sent_q;
     end
   end
 
@@ -442,7 +446,8 @@ module cal_update_ctrl
         hold_clear = 1'b1;
         state_d    = StateRespond;
       end
-      StateMaskRead:     state_d = StateHash;
+      StateMaskRead:     state_d = StateMaskWait;
+      StateMaskWait:     state_d = StateHash;
       StateHash:         state_d = StateRowRead;
       StateRowRead:      state_d = StateRowWait;
       StateRowWait:      state_d = StateRowCheck;

@@ -1,60 +1,34 @@
-// Queue, context and match checks of the probe engine.
+// Queue and context checks of the probe engine.
 module cal_search_probe_sva
   import cal_pkg::*;
   import cal_search_pkg::*;
 (
-    input logic                                                                clk,
-    input logic                                                                rst_n,
-    input logic                                                                req_valid,
-    input logic                                                                queue_pop,
-    input logic           [         MISS_ID_WIDTH:0]                           queue_count_q,
-    input logic                                                                issue_valid,
-    input logic           [     SEARCH_CONTEXTS-1:0]                           ctx_work,
-    input logic           [     SEARCH_CONTEXTS-1:0]                           ctx_done,
-    input logic                                                                alloc_valid,
-    input logic           [SEARCH_CONTEXT_WIDTH-1:0]                           alloc_ctx,
-    input logic                                                                issue_hold,
-    input logic           [SEARCH_CONTEXT_WIDTH-1:0]                           issue_ctx,
-    input logic           [     SEARCH_CONTEXTS-1:0]                           ctx_active_q,
-    input logic           [     SEARCH_CONTEXTS-1:0][PROBE_INFLIGHT_WIDTH-1:0] ctx_inflight_q,
-    input logic                                                                p2_valid_q,
-    input logic           [         GROUP_WIDTH-1:0]                           p2_group_q,
-    input cal_key_t                                                            p2_value_q,
-    input cal_store_row_t [         STORE_BANKS-1:0]                           bank_rdata,
-    input logic                                                                p3_valid_q,
-    input logic           [SEARCH_CONTEXT_WIDTH-1:0]                           p3_ctx_q,
-    input logic                                                                resp_valid_q,
-    input logic           [                     1:0][  SEARCH_COUNT_WIDTH-1:0] epoch_count_q,
-    input logic           [                     1:0][  SEARCH_COUNT_WIDTH-1:0] generation_count_q,
-    input logic                                                                resp_epoch,
-    input logic                                                                resp_generation
+    input logic                                                      clk,
+    input logic                                                      rst_n,
+    input logic                                                      req_valid,
+    input logic                                                      queue_pop,
+    input logic [         MISS_ID_WIDTH:0]                           queue_count_q,
+    input logic                                                      issue_valid,
+    input logic [     SEARCH_CONTEXTS-1:0]                           ctx_work,
+    input logic [     SEARCH_CONTEXTS-1:0]                           ctx_done,
+    input logic                                                      alloc_valid,
+    input logic [SEARCH_CONTEXT_WIDTH-1:0]                           alloc_ctx,
+    input logic                                                      issue_hold,
+    input logic [SEARCH_CONTEXT_WIDTH-1:0]                           issue_ctx,
+    input logic [     SEARCH_CONTEXTS-1:0]                           ctx_active_q,
+    input logic [     SEARCH_CONTEXTS-1:0][PROBE_INFLIGHT_WIDTH-1:0] ctx_inflight_q,
+    input logic                                                      p3_valid,
+    input logic [SEARCH_CONTEXT_WIDTH-1:0]                           p3_ctx,
+    input logic                                                      resp_valid_q,
+    input logic [                     1:0][  SEARCH_COUNT_WIDTH-1:0] epoch_count_q,
+    input logic [                     1:0][  SEARCH_COUNT_WIDTH-1:0] generation_count_q,
+    input logic                                                      resp_epoch,
+    input logic                                                      resp_generation
 );
 
   localparam int unsigned InflightMax = 4;
 
-  logic                       match_conflict;
   logic [SEARCH_CONTEXTS-1:0] inflight_over;
-
-  // Two matching slots in one probe must hold the same rule, as a moved rule does for a while
-  always_comb begin
-    logic                        seen;
-    logic [RULE_INDEX_WIDTH-1:0] seen_index;
-    seen = 1'b0;
-    seen_index = '0;
-    match_conflict = 1'b0;
-    for (int unsigned bank = 0; bank < STORE_BANKS; bank++) begin
-      for (int unsigned slot = 0; slot < STORE_SLOTS; slot++) begin
-        if (bank_rdata[bank][slot].valid && (bank_rdata[bank][slot].group == p2_group_q) &&
-            (bank_rdata[bank][slot].value == p2_value_q)) begin
-          if (seen && (seen_index != bank_rdata[bank][slot].index)) begin
-            match_conflict = 1'b1;
-          end
-          seen = 1'b1;
-          seen_index = bank_rdata[bank][slot].index;
-        end
-      end
-    end
-  end
 
   always_comb begin
     for (int unsigned ctx = 0; ctx < SEARCH_CONTEXTS; ctx++) begin
@@ -90,17 +64,12 @@ module cal_search_probe_sva
   else $error("%m: search allocated to a busy context");
 
   probe_apply_active_context :
-  assert property (@(posedge clk) disable iff (!rst_n) p3_valid_q |-> ctx_active_q[p3_ctx_q])
+  assert property (@(posedge clk) disable iff (!rst_n) p3_valid |-> ctx_active_q[p3_ctx])
   else $error("%m: probe result for an idle context");
 
   probe_inflight_bounded :
   assert property (@(posedge clk) disable iff (!rst_n) inflight_over == '0)
   else $error("%m: more probes in flight than pipeline stages");
-
-  // MATCHES
-  probe_single_rule_match :
-  assert property (@(posedge clk) disable iff (!rst_n) p2_valid_q |-> !match_conflict)
-  else $error("%m: two different rules of one group match a key");
 
   // COUNTS
   probe_epoch_count_no_underflow :
@@ -126,12 +95,8 @@ bind cal_search_probe cal_search_probe_sva u_cal_search_probe_sva (
     .issue_ctx         (issue_ctx),
     .ctx_active_q      (ctx_active_q),
     .ctx_inflight_q    (ctx_inflight_q),
-    .p2_valid_q        (p2_valid_q),
-    .p2_group_q        (p2_group_q),
-    .p2_value_q        (p2_value_q),
-    .bank_rdata        (bank_rdata),
-    .p3_valid_q        (p3_valid_q),
-    .p3_ctx_q          (p3_ctx_q),
+    .p3_valid          (p3_valid),
+    .p3_ctx            (p3_ctx),
     .resp_valid_q      (resp_valid_q),
     .epoch_count_q     (epoch_count_q),
     .generation_count_q(generation_count_q),
