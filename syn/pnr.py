@@ -24,6 +24,7 @@ SUB_UNITS = {
     "cal_flow_cache": ("cal_cache_state_bank",),
     "cal_frag_table": ("cal_frag_park_bank",),
     "cal_parser": ("cal_parser_tail", "cal_parser_walk"),
+    "cal_rule_search": ("cal_search_match",),
 }
 
 # TOP FLOORPLAN
