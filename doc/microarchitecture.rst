@@ -136,17 +136,21 @@ Rule search
 
 Rules live in two single-port banks of 2,048 rows with two slots per row. A rule sits in bank A at row hA or in bank B at row hB, both taken from one Toeplitz hash of the masked value and group with a fixed internal key. A group probe reads both rows in one cycle. Each search probes its groups in decreasing order of their priority bound and stops when its best match outranks every remaining bound. Several searches are interleaved so that a probe issues every cycle while any search has work.
 
+The probe stages from the key and mask read data to the registered probe result (P0 to P3) sit in ``cal_search_match``, which ``cal_search_probe`` instances once, so that they can be laid out as a block. The block holds the masked key, the store row hash, the compare of the four slots of both rows and the pending rule, and the stage registers between them. Its bank row addresses leave from the P1 register and its probe result from the P3 register. ``cal_search_probe`` keeps the request queue, the contexts, the issue arbitration and the completion. The issue arbitration drives the register file read addresses in its own cycle, and a register between the two would add a cycle to every probe, so it stays outside the block. The split adds no stage.
+
 Each slot also keeps the high 9 bits of its rule's row in the other bank. The relocation search needs that row for every resident it reads, four per cycle, and hashing each resident's 332-bit value and group again took four Toeplitz trees of 11 bits. With the kept bits it hashes only the low 2 bits. The update controller writes the kept bits with every rule it places: a new rule gets its other candidate row, and a moved rule gets the row it leaves. A slot is 370 bits, so a row of two slots fills 740 of the 741 bits of its nineteen 2048 x 39 macros. To keep more bits the rows would need a twentieth macro per bank.
 
-The update controller reads the banks through a register in ``cal_rule_search`` that is loaded only in the cycle after one of its reads. The probes still take the macro outputs directly, so the search pipeline and the hit latency are unchanged. We added the register because the first layout of the unit missed setup on ``search_update_bank_rdata`` by 216 ps at the slow corner after placement repair. The macros spread the unit over a 594 um square, and the port carried the macro output straight out, which leaves 70% of the cycle for the macro and the wiring inside the unit. The register costs 1,482 flops.
+The update controller reads the banks, the group masks and the action RAM through registers in ``cal_rule_search``, each loaded only in the cycle after one of its reads. The probes still take the macro outputs directly, so the search pipeline and the hit latency are unchanged. We added the row register first, because the first layout of the unit missed setup on ``search_update_bank_rdata`` by 216 ps at the slow corner after placement repair. The macros spread the unit over a 594 um square, and the port carried the macro output straight out, which leaves 70% of the cycle for the macro and the wiring inside the unit. The row register costs 1,482 flops. The mask and action registers (360 flops) followed, because their ports had the same path from a macro that the store rows had before the layout.
 
-The controller therefore sees a row two cycles after its read:
+The controller therefore sees a row, a mask or an action RAM entry two cycles after its read:
 
 - The duplicate and free slot check of the two candidate rows waits one more cycle (``StateRowWait``).
 - The relocation search reads a node three cycles after its parent. Step 3 of its read schedule reads nothing, because no level 3 node is known by then, and the plan waits one more cycle for the last rows (``StateRelocateWait``). A prepare that relocates takes three cycles more and stays well within the 32 cycles of the specification.
 - Every store write of an update waits one cycle for the rows it modifies (``StateStoreWait``), at most three cycles per update, all under the probe hold.
+- The hash of a new rule waits one cycle for its group mask (``StateMaskWait``).
+- An action RAM read returns two cycles after its grant. This delays the index check of an insert or delete and each of the at most two location fixes after moves by one cycle.
 
-These cycles are few beside the scrub of all 512 sets that every commit waits for. The largest commit time of the 1,000 commands of ``fce_rule_update_hitless`` is 812 cycles (``make test``), against the target of 3,000.
+These cycles are few beside the scrub of all 512 sets that every commit waits for. The largest commit time of the 1,000 commands of ``fce_rule_update_hitless`` is 812 cycles (``make test``), against the target of 3,000. That figure was measured before the mask and action reads were registered, which add at most three cycles to an update (one for the mask and one for each location fix), and has not been measured again since.
 
 We synthesized both units alone with ``python3 syn/synth.py --top <unit> --list rtl/cal_fce.f`` before and after the change. Slack is at the slow corner before placement. Both runs of each unit end with the missing reset synchronizer line explained under Flow cache.
 
@@ -187,7 +191,7 @@ We synthesized both units alone with ``python3 syn/synth.py --top <unit> --list 
 
 These figures carry no wiring, and the store read path also met timing in the first run before it failed in the layout. Some outputs still have a path from a macro or an input port without a flop, and they met timing in both runs:
 
-- ``search_update_mask_rdata`` from the mask register file, and ``search_update_act_rdata`` and ``search_arb_act_data`` from the action RAM. The last one feeds the result port register in cycle 11 of a hit and cannot take a register without a longer hit latency.
+- ``search_arb_act_data`` from the action RAM, which feeds the result port register in cycle 11 of a hit and cannot take a register without a longer hit latency. ``search_update_mask_rdata`` and ``search_update_act_rdata`` had the same kind of path in these runs and have been registered since.
 - ``search_event_probe``, ``search_event_search``, ``search_update_act_grant`` and ``search_update_group_busy`` from inputs of ``cal_rule_search``.
 - ``update_search_bank_wdata`` of ``cal_update_ctrl``, which is the registered row with the written slot replaced.
 

@@ -837,7 +837,7 @@ These figures were taken before the build changes described under Build time abo
 Results
 ~~~~~~~
 
-The table has 30 rows, and every row's line is still in its file. The register rows found theirs by text after ``cal_regs`` gained its registered read data (M28 now at line 298, M29 at 197, M30 at 178). The miss tracker and fragment table rows were run with ``make mutants`` on RTL of those units that is still current. The parser rows, M32 among them, passed ``make mutants-check MUTANT_UNITS=parser`` on the current RTL. The flow cache rows M07 to M11 were run just before the install buffer and skid compare changes in ``cal_flow_cache`` and ``cal_cache_view``, and the rule search and update controller rows before the changes to ``cal_search_probe``, ``cal_update_ctrl`` and ``cal_update_reloc``, so these thirteen rows (M07 to M11 and M15 to M22) are recorded from older RTL. ``.ci/run`` runs them again on every landing.
+The table has 30 rows, and every row's line is still in its file. The register rows found theirs by text after ``cal_regs`` gained its registered read data (M28 now at line 298, M29 at 197, M30 at 178). The miss tracker and fragment table rows were run with ``make mutants`` on RTL of those units that is still current. The parser rows, M32 among them, passed ``make mutants-check MUTANT_UNITS=parser`` on the current RTL. The flow cache rows M07 to M11 were run just before the install buffer and skid compare changes in ``cal_flow_cache`` and ``cal_cache_view``, and the rule search and update controller rows before the changes to ``cal_search_probe``, ``cal_update_ctrl`` and ``cal_update_reloc``, so these thirteen rows (M07 to M11 and M15 to M22) are recorded from older RTL. ``.ci/run`` runs them again on every landing. The line of M15 moved with the probe compare from ``cal_search_probe`` to ``cal_search_match``, with its text unchanged, and the table names the new file.
 
 .. list-table::
    :header-rows: 1

@@ -1,7 +1,7 @@
 Calamansi-FCE
 =============
 
-The ``ID`` register reads 0xCA1F0100 (device 0xCA1F, version 1.0). This tree is not yet release 1.0. Every feature is built and no data corruption or hang is known, but these release checks are still open: ``make pnr`` over the whole engine (``cal_result_arb``, ``cal_miss_tracker`` and three of the four block modules have signed-off layouts, the other seven units and the top assembly have none), the gate-level test and the reset check from X on the final netlist, and a ``make coverage`` run on this RTL with every test, in which one cover point of the fragment write-back path (``frag_wb_known_cover``) is still expected to stay unhit.
+The ``ID`` register reads 0xCA1F0100 (device 0xCA1F, version 1.0). This tree is not yet release 1.0. Every feature is built and no data corruption or hang is known, but these release checks are still open: ``make pnr`` over the whole engine (``cal_result_arb``, ``cal_miss_tracker`` and three of the five block modules have signed-off layouts, the other seven units and the top assembly have none), the gate-level test and the reset check from X on the final netlist, and a ``make coverage`` run on this RTL with every test, in which one cover point of the fragment write-back path (``frag_wb_known_cover``) is still expected to stay unhit.
 
 Calamansi-FCE is a receive flow classification engine for one 200 GbE port, written in SystemVerilog. It takes the first 128 bytes of every frame, one header per cycle at 384 MHz, and returns an action index, a 7-bit RSS queue and an exception code per packet handle. A 4-way, 2,048-entry flow cache carries most lookups. Misses are searched in a 4,096-rule ternary rule store organized as 16 mask groups (tuple space search), and rules can be inserted and deleted over APB4 while traffic runs.
 
@@ -110,7 +110,7 @@ make -C $FLOW_HOME DESIGN_CONFIG=$PWD/syn/config.mk WORK_HOME=$PWD/build/pnr \
   LATENCY_ODB=4_cts.odb LATENCY_SDC=4_cts.sdc run RUN_SCRIPT=$PWD/syn/clock_latency.tcl
 ```
 
-Three units are larger than one run handles here (``cal_parser``, ``cal_flow_cache`` and ``cal_frag_table``, past 40,000 cells), and ``make pnr`` lays each out as sub-units. ``cal_rule_search`` has come to just past that size since its store rows were registered (see Known issues). ``SUB_UNITS`` in ``syn/pnr.py`` names the modules that become blocks, and every other module of the unit stays in the unit's own run. Each block module is laid out once with ``PNR_BLOCK=1``, and all its instances use that layout. The unit's run then places the abstracts through the flow's ``BLOCKS`` support. Blocks hold no RAM macros.
+Four units are larger than one run handles here (``cal_parser``, ``cal_flow_cache``, ``cal_frag_table`` and ``cal_rule_search``, past 40,000 cells), and ``make pnr`` lays each out as sub-units. ``SUB_UNITS`` in ``syn/pnr.py`` names the modules that become blocks, and every other module of the unit stays in the unit's own run. Each block module is laid out once with ``PNR_BLOCK=1``, and all its instances use that layout. The unit's run then places the abstracts through the flow's ``BLOCKS`` support. Blocks hold no RAM macros.
 
 The routing layers are shared out by level, so that every level routes over the one below:
 
@@ -184,6 +184,8 @@ Per unit, from the same ``make synth`` run (worst setup slack of the paths that 
 | ``cal_regs`` | 12,424 | 1,691 | 0 | +678.8 ps |
 | top level (ports, reset synchronizer) | 27 | 2 | 0 | +714.4 ps |
 
+The ``cal_rule_search`` and ``cal_update_ctrl`` rows are from the RTL before the probe data path moved into ``cal_search_match`` and the mask and action reads of the update controller were registered. The registers add 361 flops, counted from the RTL (the 328-bit mask, the 30-bit action entry, two read flags and one flag in the update controller), which would bring the engine to 38,316. ``make synth`` has not been run since.
+
 The worst path of the engine runs from a state register file macro of the fragment table to its head state register at D. Paths from the fragment table also end the worst paths into ``cal_regs`` and at the top level. Only a layout of the engine will show the wiring on them. The fragment table lost 26,001 cells against the run before, because the park bank no longer looks up the 256 known bits of the table for each of its slots.
 
 Gate-level results
@@ -253,19 +255,22 @@ Clock latency at the flops of each unit tree, from ``syn/clock_latency.tcl`` (co
 
 The 180 ps used for these layouts matches the smallest latency at the slow corner after clock tree synthesis, where it was taken. The routed trees are shorter, and at the fast corner the smallest latency is 88.2 ps in the finished ``cal_regs``, 92 ps less than those runs assumed there. Hold still meets in every layout above when each corner's own smallest latency replaces the 180 ps, so the sign-off of ``cal_regs`` and ``cal_miss_tracker`` stands. ``syn/constraint.sdc`` now takes 88 ps for later runs.
 
-The three units past 40,000 cells are split into blocks of the right size. The cell counts come from ``python3 syn/pnr.py --target synth --work build/pnr_sizes cal_flow_cache cal_frag_table cal_parser``, the block alone and the rest of the unit with the block as a black box:
+The four units past 40,000 cells are split into blocks of the right size. The cell counts come from ``python3 syn/pnr.py --target synth --work build/pnr_sizes`` with the unit named, the block alone and the rest of the unit with the block as a black box:
 
 | Unit | Block | Block cells | Rest of the unit | RTL split that the layout needs |
 |---|---|---|---|---|
 | ``cal_flow_cache`` | ``cal_cache_state_bank``, way state and pseudo-LRU flops of the 256 sets of one bank, placed twice | 23,337 | 34,674 cells, the 32 RAM macros and both block instances included | done, two instances of one bank module by set parity |
 | ``cal_frag_table`` | ``cal_frag_park_bank``, 32 slots of the park pool with their per-slot logic, placed twice | 10,490 | 32,101 cells, the 36 register file macros and both block instances included | done, two instances of one bank module |
 | ``cal_parser`` | ``cal_parser_tail`` and ``cal_parser_walk`` (placed twice), see below | 23,654 and 7,580 | 33,588 cells, the three block instances included | made, see below |
+| ``cal_rule_search`` | ``cal_search_match``, the probe data path, see below | not measured yet | not measured yet, holds the 56 RAM macros and the block instance | done, the probe stages moved out of ``cal_search_probe`` |
 
 The parser is split along its pipeline, with the same stages and ports. ``cal_parser_walk`` holds the IPv6 extension header walk of one level, its two chain stages, the walk and hop registers between them (S2 for the outer headers, S5 for the inner ones) and the walk register after them (S3 and S6), and the unit places it twice. ``cal_parser_tail`` holds the window registers S4 to S6, the inner L4 decode, the key builder ``cal_parser_build`` of cycle 7 and the S7 result register. Every output of both blocks leaves from a flop. The unit's own run keeps the input register, the window registers S0 to S3, the candidate decoders and the other stage registers. The window registers are most of the unit, because each of the 1,024 bits of a stage is a flop with its enable mux. With ``cal_parser_build`` and the two walk instances as black boxes the rest still came to 46,478 cells, more than with ``cal_parser_build`` alone, since the walk logic had been small once flattened with the constant fields of the hop decoders. The parser figures in the table are from ``python3 syn/pnr.py --target synth --work build/pnr_sizes cal_parser``. The rest leaves 6,412 cells of margin below 40,000. The black-box instance of ``cal_parser_tail`` carries the loop variable of its inner transport decoders as a parameter, which the canonicalize step described under Layout removes.
 
 The park pool of ``cal_frag_table`` is built from two instances of one 32-slot bank module, ``cal_frag_park_bank``. Each bank holds its slots and their per-slot logic, and ``cal_frag_park`` keeps only the choice between the banks, the slot count and the release queue, so it stays in the unit's run with the RAM macros. Every slot keeps a known bit of its series, loaded at park and set by each result write to its entry, and every bank keeps its own copy of the search start, so the release search of a bank starts only from bank flops and no path runs from a bank input through the search to a bank output. The bank module has no parameters and 1,030 flops. Its figures come from ``python3 syn/pnr.py --target synth --work build/pnr_sizes cal_frag_table``.
 
 In ``cal_flow_cache`` the way state and pseudo-LRU flops sit in two instances of ``cal_cache_state_bank``, one for the even and one for the odd sets, with 2,816 flops each. The bank select and the pending way count stay in ``cal_cache_state``, in the unit's own run. The figures of that row come from ``python3 syn/pnr.py --target synth --work build/pnr_sizes cal_flow_cache`` on the split RTL, the rest of the unit from its ``synth_stat.txt``. The bank module builds its rows with procedural loops and has no localparam, so its instances carry no parameters.
+
+In ``cal_rule_search`` the probe data path sits in ``cal_search_match``, which ``cal_search_probe`` instances once. The block holds the masked key, the store row hash, the compare of both rows and of the pending rule, and the probe stage registers P0 to P3. Its bank rows leave from the P1 register and its probe result from the P3 register, so no path runs from a block input to a block output. Its inputs are the read data of the key and mask register files and of the store banks, which reach the block pins through the unit's wiring. The request queue, the contexts, the issue arbitration and the completion stay in ``cal_search_probe``, in the unit's own run with the 56 RAM macros, because the issue arbitration drives the register file read addresses in its own cycle and a register there would add a cycle to every probe. The block has no parameters and no macro. ``python3 syn/pnr.py --target synth --cores 2 --work build/pnr_sizes cal_rule_search``, which gives the size and the timing before placement of the block and of the rest, has not been run on the split RTL yet. Before the split, ``python3 syn/synth.py --top cal_rule_search --list rtl/cal_fce.f`` gave 40,560 cells for the whole unit.
 
 ``python3 syn/pnr.py --target synth --cores 2 --work build/pnr_synth cal_parser`` runs to the end. The canonicalize step removed ``Start`` and ``position`` from ``u_build``, and the netlist reader of OpenROAD read the unit's netlist without an error, where the previous run stopped with ``STA-0171``. Its exit status is 1 as for every run that stops before sign-off. The sub-unit runs with ``PNR_BLOCK=1`` and a unit run with ``BLOCKS`` have not been through a finished layout.
 
@@ -299,8 +304,8 @@ Known issues
 Each line is a missed target, a failing test, an unbuilt feature or a known weakness, with its reason.
 
 - The capacity trace meets the hit ratio target by 0.02% (``fce_zipf_capacity``, 90.02%). At seed 32 its 200,000 headers touch 19,953 flows and the rule search ran 19,956 times, so nearly every miss is the first header of a new flow and no cache could do better on this trace. The trace follows the flow statistics of the reference document "Hardware acceleration of traffic classifiers" (chapter on flow caching), where most flows are short. Earlier draws of the same trace definition, from the shared random stream, touched between about 19,500 and 24,000 flows, so the figure passes or misses with the draw, not with the design. The seed is the one the test has always used.
-- Layout is closed with the unit or block grid for ``cal_result_arb``, ``cal_miss_tracker`` and the blocks ``cal_cache_state_bank``, ``cal_frag_park_bank`` and ``cal_parser_walk`` only. ``cal_update_ctrl`` missed after two attempts (its best run reached detailed routing). ``cal_rule_search`` and ``cal_hash`` were stopped for time in their first attempts, in detailed placement and in detailed routing, and the RTL changes that each needed before a second attempt are made (see below), but neither has been laid out again. ``cal_regs`` must be laid out again with the unit grid and its new RTL. The parser block ``cal_parser_tail``, and the unit runs of ``cal_parser``, ``cal_flow_cache`` and ``cal_frag_table`` with their blocks placed, are still to be made. The top assembly has been tried on ``cal_result_arb`` alone, so no path between two units has been timed. The gate-level netlist test and the reset check from X of the release rules have not been run on a laid-out netlist.
-- ``cal_rule_search`` now registers the rule store rows that it sends to the update controller, so ``search_update_bank_rdata``, which missed setup by 216 ps after placement repair in the first layout of the unit, starts at a flop, and the update controller takes the rows one cycle later. ``python3 syn/synth.py --top cal_rule_search --list rtl/cal_fce.f`` gives 40,560 cells, 4,116 flops and +758.3 ps before placement. The unit is now 560 cells past the 40,000 that one layout run handles here, and the register added 1,482 flops. ``search_update_mask_rdata``, ``search_update_act_rdata`` and ``search_arb_act_data`` still leave straight from their macros and have been timed before placement only (+1,515.1 ps to +1,604.8 ps, the same margin the store rows had before they failed after placement). ``search_arb_act_data`` cannot take a register without lengthening the hit latency.
+- Layout is closed with the unit or block grid for ``cal_result_arb``, ``cal_miss_tracker`` and the blocks ``cal_cache_state_bank``, ``cal_frag_park_bank`` and ``cal_parser_walk`` only. ``cal_update_ctrl`` missed after two attempts (its best run reached detailed routing). ``cal_rule_search`` and ``cal_hash`` were stopped for time in their first attempts, in detailed placement and in detailed routing, and the RTL changes that each needed before a second attempt are made (see below), but neither has been laid out again. ``cal_regs`` must be laid out again with the unit grid and its new RTL. The parser block ``cal_parser_tail``, the rule search block ``cal_search_match``, and the unit runs of ``cal_parser``, ``cal_flow_cache``, ``cal_frag_table`` and ``cal_rule_search`` with their blocks placed, are still to be made. The top assembly has been tried on ``cal_result_arb`` alone, so no path between two units has been timed. The gate-level netlist test and the reset check from X of the release rules have not been run on a laid-out netlist.
+- ``cal_rule_search`` registers the rule store rows, the group mask and the action RAM entry that it sends to the update controller, so ``search_update_bank_rdata``, which missed setup by 216 ps after placement repair in the first layout of the unit, ``search_update_mask_rdata`` and ``search_update_act_rdata`` start at flops, and the update controller takes each one cycle later. ``search_arb_act_data`` still leaves straight from the action RAM, because it feeds the result port register in cycle 11 of a hit and a register would lengthen the hit latency. It had +1,515.1 ps to +1,604.8 ps before placement with the other two ports, in the run before the split, and has not been timed since. The unit is now laid out with ``cal_search_match`` as a block. Neither the block nor the unit has been laid out since the split.
 - The register read of ``cal_hash`` now comes from a register loaded in the setup phase of the APB transfer, so no port path ends at its read data, and reads keep one wait state. ``make synth SYN_TOP=cal_hash`` gives +522.2 ps, against +351.6 ps before. Its worst path is now the cache set hash from ``parser_result_s7`` to ``hash_cache_set_s7``, an input-to-output path that keeps 40% of the cycle in a unit run. The read path lost about 375 ps between synthesis and global routing in the first attempt, so the set hashes may come to about +150 ps after layout. The unit has not been laid out again.
 - The parser blocks now register their outputs inside them (the S3 and S6 walk registers in ``cal_parser_walk``, the S7 result register in ``cal_parser_tail``). The first layout of ``cal_parser_walk``, with the walk register outside, missed setup at the slow corner by 66.3 ps on ``walk_q`` to ``walk_out``, and the second signed off with +242.9 ps. ``cal_parser_tail`` has not been laid out.
 - ``cal_frag_table`` misses setup before placement on its unit inputs: with ``cal_frag_park_bank`` linked in and ``syn/constraint.sdc``, 772 paths from the configuration input ``cfg`` fail, the worst by 462.5 ps (434.6 ps on the RTL before the park bank change). The path runs from the timeout configuration through the way choice at D and an unbuffered inverter of high fanout, through the bank's tail lookup, to a slot's valid flop. The configuration needs a register inside the unit before the unit is laid out. The unit's input-to-output paths have +12.1 ps before placement, which is thin.
