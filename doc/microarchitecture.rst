@@ -150,7 +150,7 @@ The controller therefore sees a row, a mask or an action RAM entry two cycles af
 - The hash of a new rule waits one cycle for its group mask (``StateMaskWait``).
 - An action RAM read returns two cycles after its grant. This delays the index check of an insert or delete and each of the at most two location fixes after moves by one cycle.
 
-These cycles are few beside the scrub of all 512 sets that every commit waits for. The largest commit time of the 1,000 commands of ``fce_rule_update_hitless`` is 812 cycles (``make test``), against the target of 3,000. That figure was measured before the mask and action reads were registered, which add at most three cycles to an update (one for the mask and one for each location fix), and has not been measured again since.
+These cycles are few beside the scrub of all 512 sets that every commit waits for. The largest commit time of the 1,000 commands of ``fce_rule_update_hitless`` is 814 cycles (``make test``), against the target of 3,000. The mask and action registers add at most three cycles to an update (one for the mask and one for each location fix), and the same test gave 812 cycles before them.
 
 We synthesized both units alone with ``python3 syn/synth.py --top <unit> --list rtl/cal_fce.f`` before and after the change. Slack is at the slow corner before placement. Both runs of each unit end with the missing reset synchronizer line explained under Flow cache.
 
