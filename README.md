@@ -262,7 +262,7 @@ The four units past 40,000 cells are split into blocks of the right size. The ce
 | ``cal_flow_cache`` | ``cal_cache_state_bank``, way state and pseudo-LRU flops of the 256 sets of one bank, placed twice | 23,337 | 34,674 cells, the 32 RAM macros and both block instances included | done, two instances of one bank module by set parity |
 | ``cal_frag_table`` | ``cal_frag_park_bank``, 32 slots of the park pool with their per-slot logic, placed twice | 10,490 | 32,101 cells, the 36 register file macros and both block instances included | done, two instances of one bank module |
 | ``cal_parser`` | ``cal_parser_tail`` and ``cal_parser_walk`` (placed twice), see below | 23,654 and 7,580 | 33,588 cells, the three block instances included | made, see below |
-| ``cal_rule_search`` | ``cal_search_match``, the probe data path, see below | not measured yet | not measured yet, holds the 56 RAM macros and the block instance | done, the probe stages moved out of ``cal_search_probe`` |
+| ``cal_rule_search`` | ``cal_search_match``, the probe data path, see below | 7,576 | 34,425 cells, the 56 RAM macros and the block instance included | done, the probe stages moved out of ``cal_search_probe`` |
 
 The parser is split along its pipeline, with the same stages and ports. ``cal_parser_walk`` holds the IPv6 extension header walk of one level, its two chain stages, the walk and hop registers between them (S2 for the outer headers, S5 for the inner ones) and the walk register after them (S3 and S6), and the unit places it twice. ``cal_parser_tail`` holds the window registers S4 to S6, the inner L4 decode, the key builder ``cal_parser_build`` of cycle 7 and the S7 result register. Every output of both blocks leaves from a flop. The unit's own run keeps the input register, the window registers S0 to S3, the candidate decoders and the other stage registers. The window registers are most of the unit, because each of the 1,024 bits of a stage is a flop with its enable mux. With ``cal_parser_build`` and the two walk instances as black boxes the rest still came to 46,478 cells, more than with ``cal_parser_build`` alone, since the walk logic had been small once flattened with the constant fields of the hop decoders. The parser figures in the table are from ``python3 syn/pnr.py --target synth --work build/pnr_sizes cal_parser``. The rest leaves 6,412 cells of margin below 40,000. The black-box instance of ``cal_parser_tail`` carries the loop variable of its inner transport decoders as a parameter, which the canonicalize step described under Layout removes.
 
@@ -270,7 +270,14 @@ The park pool of ``cal_frag_table`` is built from two instances of one 32-slot b
 
 In ``cal_flow_cache`` the way state and pseudo-LRU flops sit in two instances of ``cal_cache_state_bank``, one for the even and one for the odd sets, with 2,816 flops each. The bank select and the pending way count stay in ``cal_cache_state``, in the unit's own run. The figures of that row come from ``python3 syn/pnr.py --target synth --work build/pnr_sizes cal_flow_cache`` on the split RTL, the rest of the unit from its ``synth_stat.txt``. The bank module builds its rows with procedural loops and has no localparam, so its instances carry no parameters.
 
-In ``cal_rule_search`` the probe data path sits in ``cal_search_match``, which ``cal_search_probe`` instances once. The block holds the masked key, the store row hash, the compare of both rows and of the pending rule, and the probe stage registers P0 to P3. Its bank rows leave from the P1 register and its probe result from the P3 register, so no path runs from a block input to a block output. Its inputs are the read data of the key and mask register files and of the store banks, which reach the block pins through the unit's wiring. The request queue, the contexts, the issue arbitration and the completion stay in ``cal_search_probe``, in the unit's own run with the 56 RAM macros, because the issue arbitration drives the register file read addresses in its own cycle and a register there would add a cycle to every probe. The block has no parameters and no macro. ``python3 syn/pnr.py --target synth --cores 2 --work build/pnr_sizes cal_rule_search``, which gives the size and the timing before placement of the block and of the rest, has not been run on the split RTL yet. Before the split, ``python3 syn/synth.py --top cal_rule_search --list rtl/cal_fce.f`` gave 40,560 cells for the whole unit.
+In ``cal_rule_search`` the probe data path sits in ``cal_search_match``, which ``cal_search_probe`` instances once. The block holds the masked key, the store row hash, the compare of both rows and of the pending rule, and the probe stage registers P0 to P3. Its bank rows leave from the P1 register and its probe result from the P3 register, so no path runs from a block input to a block output. Its inputs are the read data of the key and mask register files and of the store banks, which reach the block pins through the unit's wiring. The request queue, the contexts, the issue arbitration and the completion stay in ``cal_search_probe``, in the unit's own run with the 56 RAM macros, because the issue arbitration drives the register file read addresses in its own cycle and a register there would add a cycle to every probe. The block has no parameters and no macro. ``python3 syn/pnr.py --target synth --cores 2 --work build/pnr_sizes cal_rule_search`` gives, at the slow corner before placement with the port budgets:
+
+| Piece | Cells | Flops | Worst setup slack | Worst path |
+|---|---|---|---|---|
+| ``cal_search_match`` | 7,576 | 735 | +1,208.7 ps | input ``bank_rdata`` to the P3 index register |
+| rest of ``cal_rule_search`` | 34,425 | 3,741 | +771.4 ps | ``update_search_hold`` to ``search_event_probe`` |
+
+The rest leaves 5,575 cells of margin below 40,000. The two pieces hold 4,476 flops, 360 more than the unit before the mask and action registers.
 
 ``python3 syn/pnr.py --target synth --cores 2 --work build/pnr_synth cal_parser`` runs to the end. The canonicalize step removed ``Start`` and ``position`` from ``u_build``, and the netlist reader of OpenROAD read the unit's netlist without an error, where the previous run stopped with ``STA-0171``. Its exit status is 1 as for every run that stops before sign-off. The sub-unit runs with ``PNR_BLOCK=1`` and a unit run with ``BLOCKS`` have not been through a finished layout.
 
