@@ -312,7 +312,7 @@ Each line is a missed target, a failing test, an unbuilt feature or a known weak
 
 - The capacity trace meets the hit ratio target by 0.02% (``fce_zipf_capacity``, 90.02%). At seed 32 its 200,000 headers touch 19,953 flows and the rule search ran 19,956 times, so nearly every miss is the first header of a new flow and no cache could do better on this trace. The trace follows the flow statistics of the reference document "Hardware acceleration of traffic classifiers" (chapter on flow caching), where most flows are short. Earlier draws of the same trace definition, from the shared random stream, touched between about 19,500 and 24,000 flows, so the figure passes or misses with the draw, not with the design. The seed is the one the test has always used.
 - Layout is closed with the unit or block grid for ``cal_result_arb``, ``cal_miss_tracker`` and the blocks ``cal_cache_state_bank``, ``cal_frag_park_bank`` and ``cal_parser_walk`` only. ``cal_update_ctrl`` missed after two attempts (its best run reached detailed routing). ``cal_rule_search`` and ``cal_hash`` were stopped for time in their first attempts, in detailed placement and in detailed routing, and the RTL changes that each needed before a second attempt are made (see below), but neither has been laid out again. ``cal_regs`` must be laid out again with the unit grid and its new RTL. The parser block ``cal_parser_tail``, the rule search block ``cal_search_match``, and the unit runs of ``cal_parser``, ``cal_flow_cache``, ``cal_frag_table`` and ``cal_rule_search`` with their blocks placed, are still to be made. The top assembly has been tried on ``cal_result_arb`` alone, so no path between two units has been timed. The gate-level netlist test and the reset check from X of the release rules have not been run on a laid-out netlist.
-- ``cal_rule_search`` registers the rule store rows, the group mask and the action RAM entry that it sends to the update controller, so ``search_update_bank_rdata``, which missed setup by 216 ps after placement repair in the first layout of the unit, ``search_update_mask_rdata`` and ``search_update_act_rdata`` start at flops, and the update controller takes each one cycle later. ``search_arb_act_data`` still leaves straight from the action RAM, because it feeds the result port register in cycle 11 of a hit and a register would lengthen the hit latency. It had +1,515.1 ps to +1,604.8 ps before placement with the other two ports, in the run before the split, and has not been timed since. The unit is now laid out with ``cal_search_match`` as a block. Neither the block nor the unit has been laid out since the split. On this RTL ``make lint``, ``make elab``, the eight ``search_*`` tests, ``fce_rule_update``, ``fce_rule_update_hitless`` (largest commit 814 cycles, against 812 before), ``fce_coh_update_stale_fill``, ``fce_coh_update_index_reuse``, ``fce_held_update`` and both ``update_ctrl`` proofs of ``make formal`` passed. ``fce_relocate``, ``fce_capacity_seed1`` to ``3`` and ``make mutants-check`` for the rule search and update controller rows have not been run on it.
+- ``cal_rule_search`` registers the rule store rows, the group mask and the action RAM entry that it sends to the update controller, so ``search_update_bank_rdata``, which missed setup by 216 ps after placement repair in the first layout of the unit, ``search_update_mask_rdata`` and ``search_update_act_rdata`` start at flops, and the update controller takes each one cycle later. ``search_arb_act_data`` still leaves straight from the action RAM, because it feeds the result port register in cycle 11 of a hit and a register would lengthen the hit latency. It had +1,515.1 ps to +1,604.8 ps before placement with the other two ports, in the run before the split, and has not been timed since. The unit is now laid out with ``cal_search_match`` as a block. Neither the block nor the unit has been laid out since the split. On this RTL ``make lint``, ``make elab``, the eight ``search_*`` tests, ``fce_rule_update``, ``fce_rule_update_hitless`` (largest commit 814 cycles, against 812 before), ``fce_coh_update_stale_fill``, ``fce_coh_update_index_reuse``, ``fce_held_update``, ``fce_capacity_seed2`` and both ``update_ctrl`` proofs of ``make formal`` passed. ``fce_relocate``, ``fce_capacity_seed1`` and ``3`` and ``make mutants-check`` for the rule search and update controller rows have not been run on it.
 - The register read of ``cal_hash`` now comes from a register loaded in the setup phase of the APB transfer, so no port path ends at its read data, and reads keep one wait state. ``make synth SYN_TOP=cal_hash`` gives +522.2 ps, against +351.6 ps before. Its worst path is now the cache set hash from ``parser_result_s7`` to ``hash_cache_set_s7``, an input-to-output path that keeps 40% of the cycle in a unit run. The read path lost about 375 ps between synthesis and global routing in the first attempt, so the set hashes may come to about +150 ps after layout. The unit has not been laid out again.
 - The parser blocks now register their outputs inside them (the S3 and S6 walk registers in ``cal_parser_walk``, the S7 result register in ``cal_parser_tail``). The first layout of ``cal_parser_walk``, with the walk register outside, missed setup at the slow corner by 66.3 ps on ``walk_q`` to ``walk_out``, and the second signed off with +242.9 ps. ``cal_parser_tail`` has not been laid out.
 - ``cal_frag_table`` misses setup before placement on its unit inputs: with ``cal_frag_park_bank`` linked in and ``syn/constraint.sdc``, 772 paths from the configuration input ``cfg`` fail, the worst by 462.5 ps (434.6 ps on the RTL before the park bank change). The path runs from the timeout configuration through the way choice at D and an unbuffered inverter of high fanout, through the bank's tail lookup, to a slot's valid flop. The configuration needs a register inside the unit before the unit is laid out. The unit's input-to-output paths have +12.1 ps before placement, which is thin.
