@@ -1,7 +1,7 @@
 Calamansi-FCE
 =============
 
-The ``ID`` register reads 0xCA1F0100 (device 0xCA1F, version 1.0). This tree is not yet release 1.0. Every feature is built and no data corruption or hang is known, but these release checks are still open: ``make pnr`` over the whole engine (``cal_result_arb``, ``cal_miss_tracker`` and three of the five block modules have signed-off layouts, the other seven units and the top assembly have none), the gate-level test and the reset check from X on the final netlist, and a ``make coverage`` run on this RTL with every test, in which one cover point of the fragment write-back path (``frag_wb_known_cover``) is still expected to stay unhit.
+The ``ID`` register reads 0xCA1F0100 (device 0xCA1F, version 1.0). This tree is not yet release 1.0. Every feature is built and no data corruption or hang is known, but these release checks are still open: ``make pnr`` over the whole engine (``cal_result_arb``, ``cal_miss_tracker``, ``cal_regs`` and three of the six block modules have signed-off layouts, the other six units and the top assembly have none), the gate-level test and the reset check from X on the final netlist, and a ``make coverage`` run on this RTL with every test, in which one cover point of the fragment write-back path (``frag_wb_known_cover``) is still expected to stay unhit.
 
 Calamansi-FCE is a receive flow classification engine for one 200 GbE port, written in SystemVerilog. It takes the first 128 bytes of every frame, one header per cycle at 384 MHz, and returns an action index, a 7-bit RSS queue and an exception code per packet handle. A 4-way, 2,048-entry flow cache carries most lookups. Misses are searched in a 4,096-rule ternary rule store organized as 16 mask groups (tuple space search), and rules can be inserted and deleted over APB4 while traffic runs.
 
@@ -202,19 +202,19 @@ Gate-level results
 Layout results
 --------------
 
-Five layouts made with the unit grid of ``syn/pdn_unit.tcl``, or the block grid, sign off: the units ``cal_result_arb`` and ``cal_miss_tracker`` and the blocks ``cal_cache_state_bank`` of ``cal_flow_cache``, ``cal_frag_park_bank`` of ``cal_frag_table`` and ``cal_parser_walk`` of ``cal_parser``. The figures come from ``syn/pnr_report.py`` at the end of each run. ``cal_result_arb`` was laid out by ``python3 syn/pnr.py --cores 2 --work build/pnr cal_result_arb`` (the command of ``make pnr PNR_DESIGNS=cal_result_arb NUM_CORES=2``), in 12 minutes of flow steps. ``cal_miss_tracker`` was laid out by ``make pnr PNR_DESIGNS="cal_miss_tracker cal_regs" NUM_CORES=3``, which we stopped once the miss tracker had signed off, because the RTL of ``cal_regs`` had changed meanwhile. Each block was laid out by the block step of ``make pnr PNR_DESIGNS=<unit> NUM_CORES=3``: the cache bank as the first step of ``make pnr PNR_DESIGNS=cal_flow_cache NUM_CORES=3``, stopped before the unit step, and the park bank and the walk block through ``lay_out`` of ``syn/pnr.py`` alone with ``PNR_BLOCK=1`` and ``NUM_CORES=3``, the steps that ``make pnr PNR_DESIGNS=cal_frag_table`` and ``make pnr PNR_DESIGNS=cal_parser`` run first.
+Six layouts made with the unit grid of ``syn/pdn_unit.tcl``, or the block grid, sign off: the units ``cal_result_arb``, ``cal_miss_tracker`` and ``cal_regs`` and the blocks ``cal_cache_state_bank`` of ``cal_flow_cache``, ``cal_frag_park_bank`` of ``cal_frag_table`` and ``cal_parser_walk`` of ``cal_parser``. The figures come from ``syn/pnr_report.py`` at the end of each run. ``cal_result_arb`` was laid out by ``python3 syn/pnr.py --cores 2 --work build/pnr cal_result_arb`` (the command of ``make pnr PNR_DESIGNS=cal_result_arb NUM_CORES=2``), in 12 minutes of flow steps. ``cal_miss_tracker`` was laid out by ``make pnr PNR_DESIGNS="cal_miss_tracker cal_regs" NUM_CORES=3``, which we stopped once the miss tracker had signed off, because the RTL of ``cal_regs`` had changed meanwhile. ``cal_regs`` was then laid out by ``make pnr PNR_DESIGNS=cal_regs NUM_CORES=3``. Its reset values of the configuration have since moved into ``cal_pkg`` (``CFG_RESET``) with the same values, a change of source text that leaves its logic as it was. Each block was laid out by the block step of ``make pnr PNR_DESIGNS=<unit> NUM_CORES=3``: the cache bank as the first step of ``make pnr PNR_DESIGNS=cal_flow_cache NUM_CORES=3``, stopped before the unit step, and the park bank and the walk block through ``lay_out`` of ``syn/pnr.py`` alone with ``PNR_BLOCK=1`` and ``NUM_CORES=3``, the steps that ``make pnr PNR_DESIGNS=cal_frag_table`` and ``make pnr PNR_DESIGNS=cal_parser`` run first.
 
-| Figure | Target | ``cal_result_arb`` | ``cal_miss_tracker`` | ``cal_cache_state_bank`` | ``cal_frag_park_bank`` | ``cal_parser_walk`` |
-|---|---|---|---|---|---|---|
-| Cells after synthesis | none | 1,632 | 30,810 | 23,337 | 10,490 | 7,580 |
-| Cell area, utilization | none | 237.5 um2, 43.6% | 4,290 um2, 41% | 2,966 um2, 41% | 1,318 um2, 40% | 953 um2, 42% |
-| Setup worst slack, WC and BC | 0 ps or more | +502.0 ps and +806.0 ps | +967.9 ps and +1,395.4 ps | +117.1 ps and +538.3 ps | +203.4 ps and +685.4 ps | +242.9 ps and +1,134.9 ps |
-| Hold worst slack, WC and BC | 0 ps or more | +32.6 ps and +45.7 ps | +62.6 ps and +37.3 ps | +55.4 ps and +49.7 ps | +31.5 ps and +41.6 ps | +52.7 ps and +50.1 ps |
-| Total negative slack, setup and hold, both corners | 0 | 0 | 0 | 0 | 0 | 0 |
-| Routing DRC violations | 0 | 0 (244 after the initial route, then 13, 7 and 0) | 0 (7,966 after the initial route, then 946, 494, 5, 3, 3 and 0) | 0 (8,007 after the initial route, then 1,108, 839, 10, 2, 2 and 0) | 0 (3,504 after the initial route, then 511, 399, 5 and 0) | 0 (3,999 after the initial route, then 892, 757, 8 and 0) |
-| Nets without routing | 0 | 0 | 0 | 0 | 0 | 0 |
-| Macros | none | 0 | 0 | 0 | 0 | 0 |
-| Power, WC and BC | none | 0.554 mW and 0.890 mW | 11.2 mW and 17.8 mW | 1.88 mW and 2.96 mW | 2.28 mW and 3.64 mW | 1.04 mW and 1.64 mW |
+| Figure | Target | ``cal_result_arb`` | ``cal_miss_tracker`` | ``cal_regs`` | ``cal_cache_state_bank`` | ``cal_frag_park_bank`` | ``cal_parser_walk`` |
+|---|---|---|---|---|---|---|---|
+| Cells after synthesis | none | 1,632 | 30,810 | 12,521 | 23,337 | 10,490 | 7,580 |
+| Cell area, utilization | none | 237.5 um2, 43.6% | 4,290 um2, 41% | 1,784 um2, 44% | 2,966 um2, 41% | 1,318 um2, 40% | 953 um2, 42% |
+| Setup worst slack, WC and BC | 0 ps or more | +502.0 ps and +806.0 ps | +967.9 ps and +1,395.4 ps | +701.0 ps and +881.6 ps | +117.1 ps and +538.3 ps | +203.4 ps and +685.4 ps | +242.9 ps and +1,134.9 ps |
+| Hold worst slack, WC and BC | 0 ps or more | +32.6 ps and +45.7 ps | +62.6 ps and +37.3 ps | +34.7 ps and +36.5 ps | +55.4 ps and +49.7 ps | +31.5 ps and +41.6 ps | +52.7 ps and +50.1 ps |
+| Total negative slack, setup and hold, both corners | 0 | 0 | 0 | 0 | 0 | 0 | 0 |
+| Routing DRC violations | 0 | 0 (244 after the initial route, then 13, 7 and 0) | 0 (7,966 after the initial route, then 946, 494, 5, 3, 3 and 0) | 0 (3,956 after the initial route, then 409, 280, 9 and 0) | 0 (8,007 after the initial route, then 1,108, 839, 10, 2, 2 and 0) | 0 (3,504 after the initial route, then 511, 399, 5 and 0) | 0 (3,999 after the initial route, then 892, 757, 8 and 0) |
+| Nets without routing | 0 | 0 | 0 | 0 | 0 | 0 | 0 |
+| Macros | none | 0 | 0 | 0 | 0 | 0 | 0 |
+| Power, WC and BC | none | 0.554 mW and 0.890 mW | 11.2 mW and 17.8 mW | 1.34 mW and 2.11 mW | 1.88 mW and 2.96 mW | 2.28 mW and 3.64 mW | 1.04 mW and 1.64 mW |
 
 The worst hold path of ``cal_result_arb`` is the removal check from ``rst_n`` to a flop of ``arb_tracker_pipe_done``. A run of the same unit in a tree without the unit grid, with the platform's default grid and the same SDC (``make pnr PNR_DESIGNS=cal_result_arb NUM_CORES=2``), also signed off, with +505.0 ps and +807.6 ps of setup slack and +33.0 ps and +45.7 ps of hold slack. Its worst setup path at the slow corner runs from the input ``tracker_arb_valid`` to the output ``arb_frag_wb_result`` and so carries both port budgets.
 
@@ -227,6 +227,8 @@ The runs below were made on the machine shared with other builds, at a load of 6
 | ``cal_regs``, default grid, RTL before the registered hash read | ``make pnr PNR_DESIGNS=cal_regs NUM_CORES=3`` | signed off, superseded | 12,468 cells, 1,773.7 um2 at 43.5%, setup +619.7 ps and +852.8 ps, hold +56.2 ps and +37.6 ps, router violations 3,962 after the initial route, then 461, 302, 16 and 0 | 65 minutes, 5.4 GB in detailed routing |
 | ``cal_miss_tracker``, default grid | ``make pnr PNR_DESIGNS=cal_miss_tracker NUM_CORES=3`` | signed off, superseded | 35,473 cells, setup +887.5 ps and +1,399.1 ps, hold +63.5 ps and +37.4 ps, router violations 8,757 after the initial route, then 934, 495, 2, 1, 1 and 0 | 138 minutes, 11.8 GB in detailed routing |
 | ``cal_miss_tracker``, unit grid | ``make pnr PNR_DESIGNS="cal_miss_tracker cal_regs" NUM_CORES=3``, stopped after the miss tracker | signed off | above | 112 minutes, of which 90 in detailed routing, 10.2 GB |
+| ``cal_regs``, unit grid | ``make pnr PNR_DESIGNS=cal_regs NUM_CORES=3`` | signed off | above | 70 minutes, of which 45 in detailed routing, 5.3 GB |
+| ``cal_flow_cache``, unit run with both ``cal_cache_state_bank`` instances from the signed-off block, first attempt | the unit step of ``make pnr PNR_DESIGNS=cal_flow_cache NUM_CORES=3``, through ``lay_out`` of ``syn/pnr.py`` with the block's abstract kept | clock tree synthesis, stopped in hold repair 92 minutes into the run | 34,772 cells after synthesis, a 375.5 um square die, 41% utilization after placement. Macro placement took 20 minutes and global placement 17. Setup -30.8 ps after detailed placement with an ideal clock, on the input-to-output path from ``update_cache_pending_index`` to ``cache_tracker_merge_valid_d``. Clock tree synthesis built one tree for the 32 RAM macros and the two block clock pins (average sink wire 665 um) and one for 3,027 register sinks. After its setup repair the worst setup slack was +2.1 ps, but 3,978 endpoints failed hold, worst -601 ps at RAM write data pins, and 40 minutes of hold repair had brought setup to -407 ps (TNS -130 ns at register D pins) without ending | 92 minutes, 1.5 GB |
 | ``cal_cache_state_bank``, block of ``cal_flow_cache``, first attempt | block step of ``make pnr PNR_DESIGNS=cal_flow_cache NUM_CORES=3``, stopped before the unit step | signed off | above | 110 minutes, of which 90 in detailed routing, 8.1 GB |
 | ``cal_frag_park_bank``, block of ``cal_frag_table``, first attempt | block step of ``make pnr PNR_DESIGNS=cal_frag_table NUM_CORES=3`` | clock tree synthesis, stopped after 240 repair iterations | 24,089 cells after synthesis. Setup +66.4 ps before placement, -241.5 ps after detailed placement and -157.7 ps (TNS -4,083 ps) after the repair iterations, 31 failing endpoints, all outputs ``bank_candidate_entry``, ``_next``, ``_handle`` and ``_has_next``. The paths ran from the input ``table_result_known`` through the release search and the slot read to those outputs, so they kept only the 40% of the cycle between two port budgets | 8 minutes |
 | ``cal_frag_park_bank``, second attempt, release search from bank flops | ``lay_out`` of ``syn/pnr.py`` for the block alone, ``PNR_BLOCK=1 NUM_CORES=3`` | signed off | above | 48 minutes, of which 33 in detailed routing, 4.5 GB |
@@ -296,7 +298,7 @@ On ``cal_flow_cache`` with both ``cal_cache_state_bank`` instances placed (flow 
 
 The first layout of ``cal_parser_walk`` missed setup by 66.3 ps on the path that has +356.9 ps here, so placement and wiring took about 420 ps from it. Figures before placement are therefore only a first filter for a block or unit port.
 
-The units ``cal_flow_cache``, ``cal_frag_table`` and ``cal_parser`` have not been laid out as units. The top assembly was tried with ``python3 syn/pnr.py --partial --cores 2 --work <work> cal_fce`` on the units that have an abstract, in a work folder holding a copy of each abstract:
+The first unit run of ``cal_flow_cache`` is the first layout of a unit with RAM macros to reach clock tree synthesis. The clock reaches the macros and blocks far later than the registers that write them, so the hold repair that follows trades setup for hold across thousands of paths, and the run could not have finished in the layout window. We count it as the first attempt at the unit. A second attempt needs a clock tree that balances the macros against the registers, and the path from ``update_cache_pending_index`` to ``cache_tracker_merge_valid_d`` must start or end at a flop. The units ``cal_frag_table`` and ``cal_parser`` have not been laid out as units. The top assembly was tried with ``python3 syn/pnr.py --partial --cores 2 --work <work> cal_fce`` on the units that have an abstract, in a work folder holding a copy of each abstract:
 
 | Trial | Units | Furthest step | Result |
 |---|---|---|---|
@@ -346,7 +348,7 @@ Known issues
 Each line is a missed target, a failing test, an unbuilt feature or a known weakness, with its reason.
 
 - The capacity trace meets the hit ratio target by 0.02% (``fce_zipf_capacity``, 90.02%). At seed 32 its 200,000 headers touch 19,953 flows and the rule search ran 19,956 times, so nearly every miss is the first header of a new flow and no cache could do better on this trace. The trace follows the flow statistics of the reference document "Hardware acceleration of traffic classifiers" (chapter on flow caching), where most flows are short. Earlier draws of the same trace definition, from the shared random stream, touched between about 19,500 and 24,000 flows, so the figure passes or misses with the draw, not with the design. The seed is the one the test has always used.
-- Layout is closed with the unit or block grid for ``cal_result_arb``, ``cal_miss_tracker`` and the blocks ``cal_cache_state_bank``, ``cal_frag_park_bank`` and ``cal_parser_walk`` only. ``cal_update_ctrl`` missed after two attempts (its best run reached detailed routing). ``cal_rule_search`` and ``cal_hash`` were stopped for time in their first attempts, in detailed placement and in detailed routing, and the RTL changes that each needed before a second attempt are made (see below), but neither has been laid out again. ``cal_regs`` must be laid out again with the unit grid and its new RTL. The parser block ``cal_parser_tail``, the rule search block ``cal_search_match``, and the unit runs of ``cal_parser``, ``cal_flow_cache``, ``cal_frag_table`` and ``cal_rule_search`` with their blocks placed, are still to be made. The top assembly has been tried on ``cal_miss_tracker`` and ``cal_result_arb`` to a finished layout, not signed off because it is partial, and the router's time on the whole die is estimated at about 14 hours for its initial route on 2 threads (see Layout results). The gate-level netlist test and the reset check from X of the release rules have not been run on a laid-out netlist.
+- Layout is closed with the unit or block grid for ``cal_result_arb``, ``cal_miss_tracker``, ``cal_regs`` and the blocks ``cal_cache_state_bank``, ``cal_frag_park_bank`` and ``cal_parser_walk`` only. ``cal_update_ctrl`` missed after two attempts (its best run reached detailed routing). ``cal_rule_search`` and ``cal_hash`` were stopped for time in their first attempts, in detailed placement and in detailed routing, and the RTL changes that each needed before a second attempt are made (see below), but neither has been laid out again. The parser block ``cal_parser_tail``, the rule search block ``cal_search_match``, and the unit runs of ``cal_parser``, ``cal_flow_cache``, ``cal_frag_table`` and ``cal_rule_search`` with their blocks placed, are still to be made. The first attempt at ``cal_flow_cache`` stopped in clock tree synthesis with hold failing by up to 601 ps at its RAM macros (see Layout results). The top assembly has been tried on ``cal_miss_tracker`` and ``cal_result_arb`` to a finished layout, not signed off because it is partial, and the router's time on the whole die is estimated at about 14 hours for its initial route on 2 threads (see Layout results). The gate-level netlist test and the reset check from X of the release rules have not been run on a laid-out netlist.
 - ``cal_rule_search`` registers the rule store rows, the group mask and the action RAM entry that it sends to the update controller, so ``search_update_bank_rdata``, which missed setup by 216 ps after placement repair in the first layout of the unit, ``search_update_mask_rdata`` and ``search_update_act_rdata`` start at flops, and the update controller takes each one cycle later. ``search_arb_act_data`` still leaves straight from the action RAM, because it feeds the result port register in cycle 11 of a hit and a register would lengthen the hit latency. It had +1,515.1 ps to +1,604.8 ps before placement with the other two ports, in the run before the split, and has not been timed since. The unit is now laid out with ``cal_search_match`` as a block. Neither the block nor the unit has been laid out since the split. On this RTL ``make lint``, ``make elab``, the eight ``search_*`` tests, ``fce_rule_update``, ``fce_rule_update_hitless`` (largest commit 814 cycles, against 812 before), ``fce_coh_update_stale_fill``, ``fce_coh_update_index_reuse``, ``fce_held_update``, ``fce_capacity_seed2`` and both ``update_ctrl`` proofs of ``make formal`` passed. ``fce_relocate``, ``fce_capacity_seed1`` and ``3`` and ``make mutants-check`` for the rule search and update controller rows have not been run on it.
 - The register read of ``cal_hash`` now comes from a register loaded in the setup phase of the APB transfer, so no port path ends at its read data, and reads keep one wait state. ``make synth SYN_TOP=cal_hash`` gives +522.2 ps, against +351.6 ps before. Its worst path is now the cache set hash from ``parser_result_s7`` to ``hash_cache_set_s7``, an input-to-output path that keeps 40% of the cycle in a unit run. The read path lost about 375 ps between synthesis and global routing in the first attempt, so the set hashes may come to about +150 ps after layout. The unit has not been laid out again.
 - The parser blocks now register their outputs inside them (the S3 and S6 walk registers in ``cal_parser_walk``, the S7 result register in ``cal_parser_tail``). The first layout of ``cal_parser_walk``, with the walk register outside, missed setup at the slow corner by 66.3 ps on ``walk_q`` to ``walk_out``, and the second signed off with +242.9 ps. ``cal_parser_tail`` has not been laid out.
