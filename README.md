@@ -1,7 +1,7 @@
 Calamansi-FCE
 =============
 
-The ``ID`` register reads 0xCA1F0100 (device 0xCA1F, version 1.0). This tree is not yet release 1.0. Every feature is built and no data corruption or hang is known, but these release checks are still open: ``make pnr`` over the whole engine (``cal_result_arb``, ``cal_miss_tracker``, ``cal_regs`` and three of the six block modules have signed-off layouts, the other six units and the top assembly have none), the gate-level test and the reset check from X on the final netlist, and a ``make coverage`` run on this RTL with every test, in which one cover point of the fragment write-back path (``frag_wb_known_cover``) is still expected to stay unhit.
+The ``ID`` register reads 0xCA1F0100 (device 0xCA1F, version 1.0). This tree is not yet release 1.0. Every feature is built and no data corruption or hang is known, but these release checks are still open: ``make pnr`` over the whole engine (``cal_result_arb``, ``cal_miss_tracker``, ``cal_regs`` and three of the five block modules have signed-off layouts, the other six units and the top assembly have none), the gate-level test and the reset check from X on the final netlist, and a ``make coverage`` run on this RTL with every test, in which one cover point of the fragment write-back path (``frag_wb_known_cover``) is still expected to stay unhit.
 
 Calamansi-FCE is a receive flow classification engine for one 200 GbE port, written in SystemVerilog. It takes the first 128 bytes of every frame, one header per cycle at 384 MHz, and returns an action index, a 7-bit RSS queue and an exception code per packet handle. A 4-way, 2,048-entry flow cache carries most lookups. Misses are searched in a 4,096-rule ternary rule store organized as 16 mask groups (tuple space search), and rules can be inserted and deleted over APB4 while traffic runs.
 
