@@ -1,11 +1,8 @@
-# CLOCK PIN
-# The clock pin goes on the die edge nearest the centre of the flops, as they stand after
-# placement without pins. The register tree is rooted there, and a pin across the die from
-# it (a corner of cal_flow_cache) put 170 ps of wire into every clock path.
 set block [ord::get_db_block]
 set dbu [$block getDbUnitsPerMicron]
 set die [$block getDieArea]
 
+# FLOP CENTRE
 set flops 0
 set x_sum 0.0
 set y_sum 0.0
@@ -19,6 +16,10 @@ foreach inst [$block getInsts] {
   }
 }
 
+# NEAREST EDGE
+# The flop tree is rooted at the centre of the flops. A clock pin across the die from it, as
+# the pin placer chose for cal_flow_cache, put about 166 ps (BC) more into every flop's
+# clock path.
 if {$flops > 0} {
   set x [expr {$x_sum / $flops}]
   set y [expr {$y_sum / $flops}]

@@ -65,7 +65,8 @@ export IO_PLACER_V = M5 M7
 # The units with RAM macros or blocks spread their clock sinks over the whole die, and the
 # pin placer put the clock pin of cal_flow_cache in a corner, 440 um from the centre of its
 # flops. syn/clock_pin.tcl fixes the clock pin on the edge nearest that centre before the
-# other pins are placed, which took 170 ps (BC) off the latency of every sink there.
+# other pins are placed. There it took 166 ps (BC) off the latency of the flops and about
+# 100 ps off that of the macros.
 ifneq ($(filter $(DESIGN_NAME),cal_flow_cache cal_frag_table cal_parser cal_rule_search),)
 export PRE_IO_PLACEMENT_TCL = $(dir $(DESIGN_CONFIG))clock_pin.tcl
 endif
