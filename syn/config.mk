@@ -62,13 +62,18 @@ endif
 export IO_PLACER_H = M4 M6
 export IO_PLACER_V = M5 M7
 
+# CLOCK TREE
 # The units with RAM macros or blocks spread their clock sinks over the whole die, and the
 # pin placer put the clock pin of cal_flow_cache in a corner, 440 um from the centre of its
 # flops. syn/clock_pin.tcl fixes the clock pin on the edge nearest that centre before the
 # other pins are placed. There it took 166 ps (BC) off the latency of the flops and about
-# 100 ps off that of the macros.
+# 100 ps off that of the macros. The macro tree also gets clusters of two macros within
+# 60 um instead of four within 174 um, so that no leaf wire runs far along the edge. That
+# took another 120 ps off the earliest macros. The other CTS arguments are the flow's own.
 ifneq ($(filter $(DESIGN_NAME),cal_flow_cache cal_frag_table cal_parser cal_rule_search),)
 export PRE_IO_PLACEMENT_TCL = $(dir $(DESIGN_CONFIG))clock_pin.tcl
+export CTS_ARGS = -sink_clustering_enable -repair_clock_nets -macro_clustering_size 2 \
+                  -macro_clustering_max_diameter 60
 endif
 
 # BLOCKS
