@@ -114,18 +114,26 @@ Three units are larger than one run handles here (``cal_parser``, ``cal_flow_cac
 
 The first unit with RAM macros and blocks to reach clock tree synthesis was ``cal_flow_cache``. Its 32 macros and two ``cal_cache_state_bank`` blocks sit along the die edges and its 2,873 flops left of the centre. TritonCTS gives the macro and block clock pins one tree and the flops another, then delays the flop tree until its average latency meets the macro tree's. The block timing model carries the block's own clock tree (162 to 201 ps at WC) as clock tree path arcs, and the balancing adds it to the latency of the block pins. The skew between the trees is not the trouble, since it left only 124 endpoints inside the unit failing hold, by 61 ps at most. Their depth is. The pin placer had put the clock pin in a corner, 440 um from the centre of the flops, and about 210 ps (BC) of every clock path lay between the pin and the root of the trees. Each sink fed from a unit input then misses hold by roughly its own latency less the 88 ps of the SDC, and each flop-to-output path loses its latency from the setup slack, because the output is required at the ideal clock. In that run 3,458 of the endpoints failing hold were fed from inputs, and the hold repair after clock tree synthesis was still buffering paths after 40 minutes and 4,450 iterations, with hold at -352 ps worst and -80 ns total.
 
-``syn/clock_pin.tcl`` now places the clock pin of ``cal_flow_cache``, ``cal_frag_table``, ``cal_parser`` and ``cal_rule_search``, the units with macros or blocks, on the die edge nearest the centre of the flops. It runs after placement without pins and before the pin placer (``PRE_IO_PLACEMENT_TCL``), which keeps the fixed pin. The other units keep the pin placer's choice, so their layouts are unchanged. Of the options of ``clock_tree_synthesis`` we tried none shortened the tree. With ``-no_insertion_delay`` the block pins came out about 200 ps later than the flops, before the block's own tree, and a delay buffer derate of 0 (``cts::set_delay_buffer_derate``) still gave the same five delay buffers.
+``syn/clock_pin.tcl`` now places the clock pin of ``cal_flow_cache``, ``cal_frag_table``, ``cal_parser`` and ``cal_rule_search``, the units with macros or blocks, on the die edge nearest the centre of the flops. It runs after placement without pins and before the pin placer (``PRE_IO_PLACEMENT_TCL``), which keeps the fixed pin. The same units give TritonCTS clusters of two macro clock pins within 60 um (``CTS_ARGS``) instead of four within 174 um. The other units keep the pin placer's choice and the flow's clock tree arguments, so their layouts are unchanged. Of the other options that we tried none helped. With ``-no_insertion_delay`` the block pins came out about 200 ps later than the flops, before the block's own tree, and a delay buffer derate of 0 (``cts::set_delay_buffer_derate``) still gave the same five delay buffers. Pairs within 30 um made one block pin 130 ps later than pairs within 60 um, and single macro clusters (``-macro_clustering_size 1``) crashed this OpenROAD build.
 
-The table gives the latency after clock tree synthesis, before detailed placement and repair, with placement parasitics. It was measured by running the commands of the flow's clock tree step on a copy of the placed ``cal_flow_cache`` from ``make pnr PNR_DESIGNS=cal_flow_cache``, made before ``syn/clock_pin.tcl``. For the second row the clock pin of that copy was moved with ``place_pin`` and nothing else changed. Hold is the worst slack at WC and BC, and the failing endpoints are counted at both corners together.
+The table gives the latency after clock tree synthesis, before detailed placement and repair, with placement parasitics. It was measured by running the commands of the flow's clock tree step on a copy of the placed ``cal_flow_cache`` from ``make pnr PNR_DESIGNS=cal_flow_cache``, made before ``syn/clock_pin.tcl``. Where the clock pin is on the left edge, the pin of that copy was moved with ``place_pin`` to where ``syn/clock_pin.tcl`` puts it for this placement, and nothing else changed. Hold is the worst slack at WC and BC, and the failing endpoints are counted at both corners together.
 
-| Clock pin | Flops, BC and WC (ps) | Macros, BC and WC (ps) | Block pins, BC and WC (ps) | Setup worst slack (ps) | Hold worst slack, WC and BC (ps) | Failing hold endpoints, fed from inputs and from inside |
+| Clock pin and macro clusters | Flops, BC and WC (ps) | Macros, BC and WC (ps) | Block pins, BC and WC (ps) | Setup worst slack (ps) | Hold worst slack, WC and BC (ps) | Failing hold endpoints, fed from inputs and from inside |
 |---|---|---|---|---|---|---|
-| corner (355, 375 um), as placed | 492 to 530, 759 to 811 | 522 to 666, 733 to 927 | 509 to 541, 720 to 754 | -206.6 | -683.5, -505.1 | 3,458 and 124 (worst -60.7 ps) |
-| left edge (0, 200 um) | 326 to 364, 570 to 622 | 423 to 567, 597 to 791 | 411 to 443, 583 to 618 | -30.8 | -547.4, -401.7 | 1,343 and 545 (worst -128.9 ps) |
+| corner (355, 375 um), four within 174 um, as run | 492 to 530, 759 to 811 | 522 to 666, 733 to 927 | 509 to 541, 720 to 754 | -206.6 | -683.5, -505.1 | 3,458 and 124 (worst -60.7 ps) |
+| corner, two within 60 um | 483 to 520, 737 to 789 | 412 to 656, 576 to 937 | 437 to 545, 594 to 747 | -184.9 | -574.0, -392.5 | 3,380 and 249 (worst -67.7 ps) |
+| left edge (0, 181 um), four within 174 um | 334 to 371, 590 to 642 | 420 to 564, 593 to 787 | 408 to 440, 579 to 614 | -37.3 | -543.5, -398.6 | 1,412 and 443 (worst -118.3 ps) |
+| left edge, two within 60 um, as now configured | 318 to 355, 559 to 611 | 297 to 540, 419 to 780 | 321 to 430, 437 to 590 | -30.8 | -396.0, -271.7 | 1,324 and 599 (worst -117.2 ps) |
 
-We then ran the whole clock tree step of the flow on the same copy with the pin at (0, 181 um), where ``syn/clock_pin.tcl`` puts it for this placement. Detailed placement after clock tree synthesis spread the macro latency to 344 to 665 ps at BC. Before repair, setup was -45.3 ps and hold -517.6 ps (WC) and -377.9 ps (BC) on 2,603 endpoints. The repair fixed setup with one resized cell, then stopped on hold after 452 s with "Unable to repair all hold violations", having added 1.5% of cell area. The step took 591 s in all. After it, setup is -0.1 ps on one input-to-output path and hold is -202.1 ps (WC) and -184.7 ps (BC), on 359 endpoints fed from inputs (-17.6 ns in total) and 26 inside the unit (-78.3 ps worst).
+We then ran the whole clock tree step of the flow, detailed placement and repair included, on the same copy with the pin on the left edge. The figures are with placement parasitics.
 
-The moved pin makes the repair finish, but the tree of this unit is still 330 to 670 ps deep at BC, because its macros sit on the die edges, while the SDC gives unit inputs 88 ps of launching latency. ``cal_flow_cache`` therefore does not meet hold on its own yet. A neighbour's flops will see more than 88 ps once the top-level tree balances the units, whose timing models carry their trees, but no top-level layout has been run to show it. The unit has not been laid out again with ``syn/clock_pin.tcl``.
+| Run | Before repair, setup and hold worst slack (ps) | Repair | After the last detailed placement, setup and hold worst slack (ps) | Hold endpoints failing after it | Step time |
+|---|---|---|---|---|---|
+| corner, four within 174 um (``make pnr``) | -214.6, -657.7 | still iterating after 40 minutes, hold at -352 ps | not reached | not reached | over 40 minutes |
+| left edge, four within 174 um | -45.3, -517.6 (WC) and -377.9 (BC) | setup met with one resized cell, hold left at -183.9 ps ("Unable to repair all hold violations"), 1.5% more cell area | -0.1, -202.1 (WC) and -184.7 (BC) | 359 fed from inputs, 26 inside | 591 s |
+| left edge, two within 60 um | -33.9, -396.0 (WC) and -229.7 (BC) | setup met with one resized cell, hold met with 5,712 hold buffers in 189 s, 1.1% more cell area | +7.6, -25.6 (WC) and -10.1 (BC) | 170 fed from inputs, 14 inside, -1.1 ns in total | 334 s |
+
+With both changes the repair closes hold, and what the last detailed placement leaves is small. The flow's repair after global routing is skipped in this configuration (see above), so those last 26 ps of hold stay for sign-off to show unless routing changes them. The unit's tree is still 300 to 560 ps deep at BC, because its macros sit on the die edges, while the SDC gives unit inputs 88 ps of launching latency, and the hold buffers pay for the difference. A neighbour's flops will see more than 88 ps once the top-level tree balances the units, whose timing models carry their trees, but no top-level layout has been run to show it. The unit has not yet been laid out from the start with the new settings.
 
 The routing layers are shared out by level, so that every level routes over the one below:
 
