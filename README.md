@@ -133,7 +133,7 @@ We then ran the whole clock tree step of the flow, detailed placement and repair
 | left edge, four within 174 um | -45.3, -517.6 (WC) and -377.9 (BC) | setup met with one resized cell, hold left at -183.9 ps ("Unable to repair all hold violations"), 1.5% more cell area | -0.1, -202.1 (WC) and -184.7 (BC) | 359 fed from inputs, 26 inside | 591 s |
 | left edge, two within 60 um | -33.9, -396.0 (WC) and -229.7 (BC) | setup met with one resized cell, hold met with 5,712 hold buffers in 189 s, 1.1% more cell area | +7.6, -25.6 (WC) and -10.1 (BC) | 170 fed from inputs, 14 inside, -1.1 ns in total | 334 s |
 
-With both changes the repair closes hold, and what the last detailed placement leaves is small. The flow's repair after global routing is skipped in this configuration (see above), so those last 26 ps of hold stay for sign-off to show unless routing changes them. The unit's tree is still 300 to 560 ps deep at BC, because its macros sit on the die edges, while the SDC gives unit inputs 88 ps of launching latency, and the hold buffers pay for the difference. A neighbour's flops will see more than 88 ps once the top-level tree balances the units, whose timing models carry their trees, but no top-level layout has been run to show it. The unit has not yet been laid out from the start with the new settings.
+With both changes the repair closes hold, and what the last detailed placement leaves is small. The flow's own target on that copy with ``syn/config.mk`` as it now stands (``make do-4_1_cts``, run by hand with the variables of ``make pnr``) took 6.6 minutes and reports +4.7 ps of setup slack and +0.004 ps of hold slack with no violation, because it does not estimate the parasitics again after its last detailed placement. The figures in the table do. The flow's repair after global routing is skipped in this configuration (see above), so those last 26 ps of hold stay for sign-off to show unless routing changes them. The unit's tree is still 300 to 560 ps deep at BC, because its macros sit on the die edges, while the SDC gives unit inputs 88 ps of launching latency, and the hold buffers pay for the difference. A neighbour's flops will see more than 88 ps once the top-level tree balances the units, whose timing models carry their trees, but no top-level layout has been run to show it. The unit has not yet been laid out from the start with the new settings.
 
 The routing layers are shared out by level, so that every level routes over the one below:
 
