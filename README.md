@@ -251,7 +251,7 @@ The runs below were made on the machine shared with other builds, at a load of 6
 | ``cal_miss_tracker``, default grid | ``make pnr PNR_DESIGNS=cal_miss_tracker NUM_CORES=3`` | signed off, superseded | 35,473 cells, setup +887.5 ps and +1,399.1 ps, hold +63.5 ps and +37.4 ps, router violations 8,757 after the initial route, then 934, 495, 2, 1, 1 and 0 | 138 minutes, 11.8 GB in detailed routing |
 | ``cal_miss_tracker``, unit grid | ``make pnr PNR_DESIGNS="cal_miss_tracker cal_regs" NUM_CORES=3``, stopped after the miss tracker | signed off | above | 112 minutes, of which 90 in detailed routing, 10.2 GB |
 | ``cal_regs``, unit grid | ``make pnr PNR_DESIGNS=cal_regs NUM_CORES=3`` | signed off | above | 70 minutes, of which 45 in detailed routing, 5.3 GB |
-| ``cal_flow_cache``, unit run with both ``cal_cache_state_bank`` instances from the signed-off block, first attempt | the unit step of ``make pnr PNR_DESIGNS=cal_flow_cache NUM_CORES=3``, through ``lay_out`` of ``syn/pnr.py`` with the block's abstract kept | clock tree synthesis, stopped in hold repair 92 minutes into the run | 34,772 cells after synthesis, a 375.5 um square die, 41% utilization after placement. Macro placement took 20 minutes and global placement 17. Setup -30.8 ps after detailed placement with an ideal clock, on the input-to-output path from ``update_cache_pending_index`` to ``cache_tracker_merge_valid_d``. Clock tree synthesis built one tree for the 32 RAM macros and the two block clock pins (average sink wire 665 um) and one for 3,027 register sinks. After its setup repair the worst setup slack was +2.1 ps, but 3,978 endpoints failed hold, worst -601 ps at RAM write data pins, and 40 minutes of hold repair had brought setup to -407 ps (TNS -130 ns at register D pins) without ending | 92 minutes, 1.5 GB |
+| ``cal_flow_cache``, unit run with both ``cal_cache_state_bank`` instances from the signed-off block, first attempt | the unit step of ``make pnr PNR_DESIGNS=cal_flow_cache NUM_CORES=3``, through ``lay_out`` of ``syn/pnr.py`` with the block's abstract kept | clock tree synthesis, stopped in hold repair 92 minutes into the run | 34,772 cells after synthesis, a 375.5 um square die, 41% utilization after placement. Macro placement took 20 minutes and global placement 17. Setup -30.8 ps after detailed placement with an ideal clock, on the input-to-output path from ``update_cache_pending_index`` to ``cache_tracker_merge_valid_d``. Clock tree synthesis built one tree for the 32 RAM macros and the two block clock pins (average sink wire 665 um) and one for 3,027 register sinks, from a clock pin that the pin placer had put on the far corner. After its setup repair the worst setup slack was +2.1 ps, but 3,978 endpoints failed hold, worst -601 ps at RAM write data pins, and after 40 minutes of hold repair the worst hold slack was still -352 ps | 92 minutes, 1.5 GB |
 | ``cal_cache_state_bank``, block of ``cal_flow_cache``, first attempt | block step of ``make pnr PNR_DESIGNS=cal_flow_cache NUM_CORES=3``, stopped before the unit step | signed off | above | 110 minutes, of which 90 in detailed routing, 8.1 GB |
 | ``cal_frag_park_bank``, block of ``cal_frag_table``, first attempt | block step of ``make pnr PNR_DESIGNS=cal_frag_table NUM_CORES=3`` | clock tree synthesis, stopped after 240 repair iterations | 24,089 cells after synthesis. Setup +66.4 ps before placement, -241.5 ps after detailed placement and -157.7 ps (TNS -4,083 ps) after the repair iterations, 31 failing endpoints, all outputs ``bank_candidate_entry``, ``_next``, ``_handle`` and ``_has_next``. The paths ran from the input ``table_result_known`` through the release search and the slot read to those outputs, so they kept only the 40% of the cycle between two port budgets | 8 minutes |
 | ``cal_frag_park_bank``, second attempt, release search from bank flops | ``lay_out`` of ``syn/pnr.py`` for the block alone, ``PNR_BLOCK=1 NUM_CORES=3`` | signed off | above | 48 minutes, of which 33 in detailed routing, 4.5 GB |
@@ -321,7 +321,7 @@ On ``cal_flow_cache`` with both ``cal_cache_state_bank`` instances placed (flow 
 
 The first layout of ``cal_parser_walk`` missed setup by 66.3 ps on the path that has +356.9 ps here, so placement and wiring took about 420 ps from it. Figures before placement are therefore only a first filter for a block or unit port.
 
-The first unit run of ``cal_flow_cache`` is the first layout of a unit with RAM macros to reach clock tree synthesis. The clock reaches the macros and blocks far later than the registers that write them, so the hold repair that follows trades setup for hold across thousands of paths, and the run could not have finished in the layout window. We count it as the first attempt at the unit. A second attempt needs a clock tree that balances the macros against the registers, and the path from ``update_cache_pending_index`` to ``cache_tracker_merge_valid_d`` must start or end at a flop. The units ``cal_frag_table`` and ``cal_parser`` have not been laid out as units. The top assembly was tried with ``python3 syn/pnr.py --partial --cores 2 --work <work> cal_fce`` on the units that have an abstract, in a work folder holding a copy of each abstract:
+The first unit run of ``cal_flow_cache`` is the first layout of a unit with RAM macros to reach clock tree synthesis. Its clock tree was 300 to 560 ps deep at the fast corner, against the 88 ps of launching latency that a unit input is given, so hold failed on thousands of paths from the unit inputs, and the run could not have finished in the layout window. We count it as the first attempt at the unit. The clock pin and macro cluster settings described below take the repair to 184 endpoints of at most 25.6 ps on a copy of this placement. A second attempt needs them, and the path from ``update_cache_pending_index`` to ``cache_tracker_merge_valid_d`` must start or end at a flop. The units ``cal_frag_table`` and ``cal_parser`` have not been laid out as units. The top assembly was tried with ``python3 syn/pnr.py --partial --cores 2 --work <work> cal_fce`` on the units that have an abstract, in a work folder holding a copy of each abstract:
 
 | Trial | Units | Furthest step | Result |
 |---|---|---|---|
