@@ -252,6 +252,7 @@ The runs below were made on the machine shared with other builds, at a load of 6
 | ``cal_miss_tracker``, unit grid | ``make pnr PNR_DESIGNS="cal_miss_tracker cal_regs" NUM_CORES=3``, stopped after the miss tracker | signed off | above | 112 minutes, of which 90 in detailed routing, 10.2 GB |
 | ``cal_regs``, unit grid | ``make pnr PNR_DESIGNS=cal_regs NUM_CORES=3`` | signed off | above | 70 minutes, of which 45 in detailed routing, 5.3 GB |
 | ``cal_flow_cache``, unit run with both ``cal_cache_state_bank`` instances from the signed-off block, first attempt | the unit step of ``make pnr PNR_DESIGNS=cal_flow_cache NUM_CORES=3``, through ``lay_out`` of ``syn/pnr.py`` with the block's abstract kept | clock tree synthesis, stopped in hold repair 92 minutes into the run | 34,772 cells after synthesis, a 375.5 um square die, 41% utilization after placement. Macro placement took 20 minutes and global placement 17. Setup -30.8 ps after detailed placement with an ideal clock, on the input-to-output path from ``update_cache_pending_index`` to ``cache_tracker_merge_valid_d``. Clock tree synthesis built one tree for the 32 RAM macros and the two block clock pins (average sink wire 665 um) and one for 3,027 register sinks, from a clock pin that the pin placer had put on the far corner. After its setup repair the worst setup slack was +2.1 ps, but 3,978 endpoints failed hold, worst -601 ps at RAM write data pins, and after 40 minutes of hold repair the worst hold slack was still -352 ps | 92 minutes, 1.5 GB |
+| ``cal_parser_tail``, block of the split parser (``PNR_BLOCK=1``) at 30% utilization | ``lay_out`` of ``syn/pnr.py`` for the block alone, ``PNR_BLOCK=1 NUM_CORES=3`` | detailed routing, 90% of the initial route with 11,661 violations, stopped for time 80 minutes into the run | 23,654 cells after synthesis, 3,602 um2 at 31% after placement. Setup +819.3 ps and hold +50.0 ps after detailed placement, setup +954.0 ps and hold +36.8 ps after global routing, no overflow, with 48.7% of M2, 42.2% of M3, 27.0% of M4 and 16.5% of M5 used (flow metrics) | 80 minutes, of which 42 in detailed routing |
 | ``cal_cache_state_bank``, block of ``cal_flow_cache``, first attempt | block step of ``make pnr PNR_DESIGNS=cal_flow_cache NUM_CORES=3``, stopped before the unit step | signed off | above | 110 minutes, of which 90 in detailed routing, 8.1 GB |
 | ``cal_frag_park_bank``, block of ``cal_frag_table``, first attempt | block step of ``make pnr PNR_DESIGNS=cal_frag_table NUM_CORES=3`` | clock tree synthesis, stopped after 240 repair iterations | 24,089 cells after synthesis. Setup +66.4 ps before placement, -241.5 ps after detailed placement and -157.7 ps (TNS -4,083 ps) after the repair iterations, 31 failing endpoints, all outputs ``bank_candidate_entry``, ``_next``, ``_handle`` and ``_has_next``. The paths ran from the input ``table_result_known`` through the release search and the slot read to those outputs, so they kept only the 40% of the cycle between two port budgets | 8 minutes |
 | ``cal_frag_park_bank``, second attempt, release search from bank flops | ``lay_out`` of ``syn/pnr.py`` for the block alone, ``PNR_BLOCK=1 NUM_CORES=3`` | signed off | above | 48 minutes, of which 33 in detailed routing, 4.5 GB |
@@ -320,6 +321,8 @@ On ``cal_flow_cache`` with both ``cal_cache_state_bank`` instances placed (flow 
 | rest of ``cal_parser`` | +816.4 ps, ``pipe_hold`` to the walk advance | +814.4 ps, the same path |
 
 The first layout of ``cal_parser_walk`` missed setup by 66.3 ps on the path that has +356.9 ps here, so placement and wiring took about 420 ps from it. Figures before placement are therefore only a first filter for a block or unit port.
+
+We stopped the run of ``cal_parser_tail`` for time, before it showed a failure, so it is not counted as an attempt. Its timing after global routing has ample margin, and the violations of its initial route are about 1.5 times those of ``cal_cache_state_bank``, which cleared in six repair iterations.
 
 The first unit run of ``cal_flow_cache`` is the first layout of a unit with RAM macros to reach clock tree synthesis. Its clock tree was 300 to 560 ps deep at the fast corner, against the 88 ps of launching latency that a unit input is given, so hold failed on thousands of paths from the unit inputs, and the run could not have finished in the layout window. We count it as the first attempt at the unit. The clock pin and macro cluster settings described below take the repair to 184 endpoints of at most 25.6 ps on a copy of this placement. A second attempt needs them, and the path from ``update_cache_pending_index`` to ``cache_tracker_merge_valid_d`` must start or end at a flop. The units ``cal_frag_table`` and ``cal_parser`` have not been laid out as units. The top assembly was tried with ``python3 syn/pnr.py --partial --cores 2 --work <work> cal_fce`` on the units that have an abstract, in a work folder holding a copy of each abstract:
 
