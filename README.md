@@ -377,7 +377,7 @@ Each line is a missed target, a failing test, an unbuilt feature or a known weak
 - Layout is closed with the unit or block grid for ``cal_result_arb``, ``cal_miss_tracker``, ``cal_regs`` and the blocks ``cal_cache_state_bank``, ``cal_frag_park_bank`` and ``cal_parser_walk`` only. ``cal_update_ctrl`` missed after two attempts (its best run reached detailed routing). ``cal_rule_search`` and ``cal_hash`` were stopped for time in their first attempts, in detailed placement and in detailed routing, and the RTL changes that each needed before a second attempt are made (see below), but neither has been laid out again. The parser block ``cal_parser_tail``, the rule search block ``cal_search_match``, and the unit runs of ``cal_parser``, ``cal_flow_cache``, ``cal_frag_table`` and ``cal_rule_search`` with their blocks placed, are still to be made. The first attempt at ``cal_flow_cache`` stopped in clock tree synthesis with hold failing by up to 601 ps at its RAM macros (see Layout results). The top assembly has been tried on ``cal_miss_tracker`` and ``cal_result_arb`` to a finished layout, not signed off because it is partial, and the router's time on the whole die is estimated at about 14 hours for its initial route on 2 threads (see Layout results). The gate-level netlist test and the reset check from X of the release rules have not been run on a laid-out netlist.
 - ``cal_rule_search`` registers the rule store rows, the group mask and the action RAM entry that it sends to the update controller, so ``search_update_bank_rdata``, which missed setup by 216 ps after placement repair in the first layout of the unit, ``search_update_mask_rdata`` and ``search_update_act_rdata`` start at flops, and the update controller takes each one cycle later. ``search_arb_act_data`` still leaves straight from the action RAM, because it feeds the result port register in cycle 11 of a hit and a register would lengthen the hit latency. It had +1,515.1 ps to +1,604.8 ps before placement with the other two ports, in the run before the split, and has not been timed since. The unit is now laid out with ``cal_search_match`` as a block. Neither the block nor the unit has been laid out since the split. On this RTL ``make lint``, ``make elab``, the eight ``search_*`` tests, ``fce_rule_update``, ``fce_rule_update_hitless`` (largest commit 814 cycles, against 812 before), ``fce_coh_update_stale_fill``, ``fce_coh_update_index_reuse``, ``fce_held_update``, ``fce_capacity_seed2`` and both ``update_ctrl`` proofs of ``make formal`` passed. ``fce_relocate``, ``fce_capacity_seed1`` and ``3`` and ``make mutants-check`` for the rule search and update controller rows have not been run on it.
 - The register read of ``cal_hash`` now comes from a register loaded in the setup phase of the APB transfer, so no port path ends at its read data, and reads keep one wait state. ``make synth SYN_TOP=cal_hash`` gives +522.2 ps, against +351.6 ps before. Its worst path is now the cache set hash from ``parser_result_s7`` to ``hash_cache_set_s7``, an input-to-output path that keeps 40% of the cycle in a unit run. The read path lost about 375 ps between synthesis and global routing in the first attempt, so the set hashes may come to about +150 ps after layout. The unit has not been laid out again.
-- The parser blocks now register their outputs inside them (the S3 and S6 walk registers in ``cal_parser_walk``, the S7 result register in ``cal_parser_tail``). The first layout of ``cal_parser_walk``, with the walk register outside, missed setup at the slow corner by 66.3 ps on ``walk_q`` to ``walk_out``, and the second signed off with +242.9 ps. ``cal_parser_tail`` has not been laid out.
+- The parser blocks now register their outputs inside them (the S3 and S6 walk registers in ``cal_parser_walk``, the S7 result register in ``cal_parser_tail``). The first layout of ``cal_parser_walk``, with the walk register outside, missed setup at the slow corner by 66.3 ps on ``walk_q`` to ``walk_out``, and the second signed off with +242.9 ps. ``cal_parser_tail`` has been laid out to 90% of its initial route and stopped there for time (see Layout results).
 - ``cal_frag_table`` now registers ``FRAG_TIMEOUT``, ``FRAG_PRESCALE`` and ``EXCEPTION_ACTION`` at its input, compares the way ages with the timeout in the cycle before D, and decides an allocation without the park lists. Before the change, ``python3 syn/pnr.py --target synth --cores 2 --work build/pnr_sizes cal_frag_table`` gave -493.1 ps (TNS -17,733.6 ps) for the rest of the unit, on a path from ``cfg`` (``FRAG_TIMEOUT``) through the age compare, the way choice at D and an unbuffered inverter of high fanout to the search start of a park bank. Its only input-to-output paths ran from ``cfg`` to ``frag_cache_tag_d`` (+10.9 ps), ``frag_cache_tag_valid_d``, ``frag_cache_bypass_d`` and ``frag_arb_result_s10``, and the new register now ends each of them. The worst path that did not start at ``cfg`` ran from one park bank's output through the allocation at D and the sweep check into the other bank (+132.4 ps in the 40% of the cycle between two block port budgets). The changed RTL has not been through that command yet, so its slack before placement is not known, and the unit has not been laid out.
 - The platform gives M8 and M9 no wire resistance or capacitance. ``syn/rc_top.tcl`` takes M7's figures for both in the top level's estimates before extraction, which is not a measured figure. Sign-off reads the extracted parasitics, whose rules cover both layers.
 - In the trial of ``cal_parser`` with its sub-unit placed, ``check_power_grid`` found three unconnected M1 rail pieces of about 1.4 um per supply after the grid was built. ``syn/pdn_unit.tcl`` now removes row pieces that no strap pair crosses, which would remove such pieces, but the parser case was not run again and no unit with blocks has been through a finished layout. The flow does not run that check, so a cell placed on such a piece would go unnoticed.
