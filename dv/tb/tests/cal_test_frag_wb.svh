@@ -136,20 +136,26 @@ endtask
 
 // SECOND FIRST FRAGMENTS
 // Two first fragments of one series meet at D in consecutive or nearby cycles, clean or coded,
-// empty or not, after a parked piece. The later one must get FRAG_OVERLAP and write nothing
-// back, so the parked pieces and the last piece leave with the earlier one's result.
+// empty or not, after a parked piece. The later one must get FRAG_OVERLAP, or keep its parser
+// code, and write nothing back, so the parked pieces and the last piece leave with the earlier
+// one's result.
 typedef enum int {
   FRAG_SECOND_CLEAN_CLEAN,
   FRAG_SECOND_CLEAN_CODED,
   FRAG_SECOND_CODED_CLEAN,
   FRAG_SECOND_CLEAN_EMPTY,
   FRAG_SECOND_EMPTY_CLEAN,
-  FRAG_SECOND_CODED_EMPTY
+  FRAG_SECOND_CODED_EMPTY,
+  FRAG_SECOND_EMPTY_CODED,
+  FRAG_SECOND_EMPTY_EMPTY,
+  FRAG_SECOND_CODED_CODED
 } frag_second_e;
 
+localparam int FragSecondKinds = 9;
+
 // First fragment kinds of each pair: 0 clean, 1 coded, 2 empty
-localparam int FragSecondEarlier[6] = '{0, 0, 1, 0, 2, 1};
-localparam int FragSecondLater[6] = '{0, 1, 0, 2, 0, 2};
+localparam int FragSecondEarlier[FragSecondKinds] = '{0, 0, 1, 0, 2, 1, 2, 2, 1};
+localparam int FragSecondLater[FragSecondKinds] = '{0, 1, 0, 2, 0, 2, 1, 2, 1};
 
 task automatic frag_send_first(input frag_datagram_t datagram, input int kind, input int gap);
   case (kind)
@@ -162,9 +168,16 @@ endtask
 task automatic test_frag_second_first();
   cal_frame_t flows[$];
   int         rounds;
-  int         pairs[6];
+  int         first_kind;
+  int         last_kind;
+  int         pairs[FragSecondKinds];
   int         warm;
   if (!$value$plusargs("rounds=%d", rounds)) rounds = 24;
+  if (!$value$plusargs("first_kind=%d", first_kind)) first_kind = 0;
+  if (!$value$plusargs("last_kind=%d", last_kind)) last_kind = 5;
+  if (first_kind < 0 || last_kind >= FragSecondKinds || first_kind > last_kind) begin
+    $fatal(1, "first_kind and last_kind must select pair kinds 0 to %0d", FragSecondKinds - 1);
+  end
   frag_setup(15, 60);
   for (int index = 0; index < 8; index++) flows.push_back(random_frame(0, 60));
   frag_rules(flows, 16);
@@ -178,7 +191,7 @@ task automatic test_frag_second_first();
   for (int round = 0; round < rounds; round++) begin
     longint start;
     u_res.set_ready_percent(round % 3 == 2 ? 60 : 100);
-    for (int index = 0; index < 6; index++) begin
+    for (int index = first_kind; index <= last_kind; index++) begin
       frag_datagram_t datagram;
       frag_second_e   kind;
       int             earlier;
@@ -202,8 +215,9 @@ task automatic test_frag_second_first();
     while (cycle < start + frag_lifetime()) @(posedge clk);
   end
   frag_finish("frag_second_first");
-  measure("frag_second_pairs", $sformatf("%0d %0d %0d %0d %0d %0d", pairs[0], pairs[1], pairs[2],
-                                         pairs[3], pairs[4], pairs[5]));
+  measure("frag_second_pairs", $sformatf("%0d %0d %0d %0d %0d %0d %0d %0d %0d", pairs[0],
+                                         pairs[1], pairs[2], pairs[3], pairs[4], pairs[5],
+                                         pairs[6], pairs[7], pairs[8]));
   measure("frag_wb_known_cycles", $sformatf("%0d", frag_wb_known_cycles()));
   check(frag_wb_known_cycles() == 0, "a write-back was written into a series with a known result");
 endtask

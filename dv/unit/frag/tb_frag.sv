@@ -1449,6 +1449,32 @@ module tb_frag;
     if (known_writebacks != 0) fail("a write-back reached a series with a known result");
   endtask
 
+  // The pairs that test_second_first leaves out: an empty first fragment followed by a coded
+  // one, with its write-back withheld for 20 cycles and without delay, and two coded ones. The
+  // earlier one is empty in every pair, so only the one first fragment rule refuses the later
+  // one, which keeps its parser code and records nothing.
+  task automatic test_second_first_late();
+    int refused_before;
+    refused_before = coded_refusals;
+    series_setup(1304, 54, 20);
+    add_piece(1304, 1'b0, 1'b1, 8, 64);
+    add_piece(1304, 1'b1, 1'b1, 0, 0);
+    add_coded(1304, 1'b1, 0, 64, EXC_TRUNCATED);
+    add_piece(1304, 1'b0, 1'b1, 16, 64);
+    series_setup(1305, 55, 0);
+    add_piece(1305, 1'b1, 1'b1, 0, 0);
+    add_coded(1305, 1'b1, 0, 64, EXC_L4_BEYOND);
+    add_piece(1305, 1'b0, 1'b1, 8, 64);
+    series_setup(1306, 56, 20);
+    add_piece(1306, 1'b0, 1'b1, 8, 64);
+    add_coded(1306, 1'b1, 0, 0, EXC_BAD_IP);
+    add_coded(1306, 1'b1, 0, 64, EXC_TRUNCATED);
+    add_piece(1306, 1'b0, 1'b1, 16, 64);
+    run_until_drained(0);
+    if (coded_refusals - refused_before != 3) fail("later coded first fragments not refused");
+    if (known_writebacks != 0) fail("a write-back reached a series with a known result");
+  endtask
+
   // A first fragment with a parser code goes through every check. Refused, it records nothing
   // and writes nothing, and accepted, its range is recorded, also with a wrapped length.
   task automatic test_coded_first();
@@ -1755,6 +1781,7 @@ module tb_frag;
       "reserved_set_full": test_reserved_set_full();
       "reserved_drop": test_reserved_drop();
       "second_first": test_second_first();
+      "second_first_late": test_second_first_late();
       "coded_first": test_coded_first();
       "last_short": test_last_short();
       "same_cycle": test_same_cycle(4);
