@@ -192,4 +192,4 @@ Found by tests
      - In ``frag_random_seed2`` a datagram was cut with a first piece of no payload. Its empty range [0, 0) shares no byte with the series, so the series took it beside its real first fragment, and the second write-back reached the entry in the cycle a parked fragment's release read it. Two empty first fragments held on their own also both passed, although the specification calls an exact duplicate an overlap, and merging them dropped the held range.
      - medium
      - A write-back waits to write while its entry is read. An empty range that duplicates a held one gets ``FRAG_OVERLAP``. A series takes one first fragment, so a second one gets ``FRAG_OVERLAP`` whether or not either is empty, and a series result is written once.
-     - ``frag_empty_first`` (two first fragments refused in every round, no write-back into a known result), ``frag_second_first``, ``fce_frag_rules``, ``fce_frag_series_short_seed3`` and ``4`` (empty and short pieces at the top level), and the same-entry read assertion ``frag_wb_write_not_read``.
+     - ``frag_empty_first`` (two first fragments refused in every round, no write-back into a known result), ``frag_second_first`` and ``frag_second_first_late``, ``fce_frag_second_first`` and ``fce_frag_second_first_late`` (every pair of clean, coded and empty first fragments, 0 to 3 cycles apart at D), ``fce_frag_rules``, ``fce_frag_series_short_seed3`` and ``4`` (empty and short pieces at the top level), and the same-entry read assertion ``frag_wb_write_not_read``.

@@ -499,7 +499,7 @@ Every test runs ``tb_fce`` with a fixed seed from ``dv/tests.list``, from random
      - Forty rounds, each on a flow that the cache has not seen. Four to twelve two-piece datagrams of that flow send their first fragments back to back, so the first one misses and the others merge into its chain, and about half of them park their second piece first. Right behind them come 24 to 56 first fragments of other series whose ports are cut off by the frame length (``TRUNCATED``), each of which writes its code to its series at D. When the chain is released, its write-backs meet those writes, the write-back queue fills and ``frag_arb_wb_ready`` falls while a result is offered. One round in four holds the result port for 10 to 60 cycles from the chain on, and one in four runs ``res_ready`` at 85%. Every result is checked against the model, counters exact, and the test fails unless ``frag_wb_blocked_c`` held in at least one cycle.
      - ``frag_wb_blocked_cycles``, ``frag_wb_blocked_rounds``, ``frag_wb_chained_first``, ``frag_wb_coded_first``, ``frag_wb_held_rounds``
    * - ``frag_second_first``
-     - Twenty-four rounds of six datagrams in which two first fragments of one series follow a parked piece of it, 0 to 3 cycles apart: clean and clean, clean and coded, coded and clean, clean and empty, empty and clean, coded and empty. Half the flows are warm, so a clean first fragment can hit and write back within a few cycles of the second one's D. The second first fragment must get ``FRAG_OVERLAP``, and the parked piece and the last piece the first one's result. The test fails if a write-back is ever written into a series whose result is already known (``frag_wb_known_cover``).
+     - Twenty-four rounds of six datagrams in which two first fragments of one series follow a parked piece of it, 0 to 3 cycles apart: clean and clean, clean and coded, coded and clean, clean and empty, empty and clean, coded and empty. Half the flows are warm, so a clean first fragment can hit and write back within a few cycles of the second one's D. The second first fragment must get ``FRAG_OVERLAP``, or keep its parser code, and the parked piece and the last piece the first one's result. The test fails if a write-back is ever written into a series whose result is already known (``frag_wb_known_cover``). ``frag_second_first_late`` runs the three other pairs in the same way: empty and coded, empty and empty, coded and coded (``+first_kind=6 +last_kind=8``).
      - ``frag_wb_known_cycles``, ``frag_second_pairs``
 
 The two cover points that these tests check are counted by their checkers in ``cal_cover_count_pkg``, because a test cannot read the coverage data file.
