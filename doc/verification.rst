@@ -1098,7 +1098,7 @@ The merged data holds 110 cover points: 46 cover properties and 64 covergroup bi
 
 * ``cal_fce_frag_sva.frag_wb_blocked_c``, a result at the port while the fragment table refuses write-backs. ``frag_arb_wb_ready`` falls only when more than ``FRAG_WB_READY_COUNT`` (2) write-backs are queued, which needs the queue's pops to be blocked for several cycles while first-fragment results keep transferring. No test of ``tb_fce`` had a result offered while the ready was low. The arbiter's own point for a blocked write-back (``arb_wb_blocked_c``, 1,605) was hit only in ``tb_tracker``, whose fragment table stand-in drops the ready. The top-level test ``frag_wb_blocked`` was added after the run for this point. Its write-backs come from a released miss chain of first fragments while coded first fragments write the result RAM at D. In ``make test TESTS='^fce_frag_wb_blocked$'`` the point held in 24 cycles in 23 of the 40 rounds, counted by its checker, and every result matched the model. The full coverage run has not been repeated with it.
 * ``cal_frag_table_sva.frag_wb_forced_cover``, a write-back that waited ``FRAG_FORCE_AGE`` cycles and was granted within 8 more. The write-back wait counter rose in three cycles of the whole run, all in ``tb_frag``, and never reached the force age. The unit test ``frag_wb_forced`` was added after the run for this point. It withholds the write-back of one series until a run of 16 coded first fragments of other series reaches D, each of which writes the result RAM, and fails unless the write-back waits at least ``FRAG_FORCE_AGE`` cycles and the hold request stalls the pipeline. It passes in ``make test TESTS='^frag_wb_forced$'``, where the longest wait was 9 cycles, and the model checks every result as in the other unit tests. ``make coverage COVERAGE_JOBS=2 TESTS='^frag_wb_forced$' COVERAGE_FLAGS='--work build/coverage_frag --merge build/coverage'`` then rebuilt ``tb_frag`` alone, ran this test and merged it with the 112 data files of the full run. ``frag_wb_forced_cover`` counts 1 in that merged report, every unit figure above is unchanged, and 108 of the 110 points are hit. The run still fails on the other two points.
-* ``cal_frag_table_sva.frag_wb_known_cover``, a write-back into an entry whose result is already known. A series takes one first fragment, and a second one is refused with ``FRAG_OVERLAP``, so we expect this point to be unreachable. By the specification a result becomes known only through the write-back of the first fragment that took the series' tag or through the D write of a coded first fragment, each of which is the series' one first fragment, and a write-back reaches no allocation other than its own. The top-level test ``frag_second_first`` puts two first fragments of one series, clean, coded or empty, 0 to 3 cycles apart at D, and the point stayed at zero there and in ``frag_wb_blocked``. This is not a proof, so the point is not listed in ``dv/cover_unreachable.txt``.
+* ``cal_frag_table_sva.frag_wb_known_cover``, a write-back written into an entry whose result is already known. The specification leaves no stimulus that reaches it, so only a fault in the table can hit it. A write-back is written only into the allocation that issued its tag (``frag_wb_owner_current``), because the entry stays reserved until the write-back is taken and a write-back to a freed series is dropped. A tag goes only to a first fragment without a parser code that the table accepts, and the result of an allocation becomes known only through that write-back or through the D write of a coded first fragment that the table accepts. A series accepts one first fragment, so an allocation has at most one of these two events, and its known bit is still clear when its one write-back is written. The fault of design review T2, an empty first fragment taken beside the real one, is the kind of fault that the point watches for. It stayed at zero in that run. The tests aimed at it, two of them added after the run, put every pair of clean, coded and empty first fragments of one series 0 to 3 cycles apart at D, at the top level (``fce_frag_second_first`` and ``fce_frag_second_first_late``) and in ``tb_frag`` (``frag_second_first``, ``frag_second_first_late`` and ``frag_empty_first``), and each fails if the checker counts a write into a known result. The two tests added after the run passed in ``make test`` and the other three in ``.ci/run``, both on the tree before the fragment configuration register. The argument rests on the specification and is not a proof of the RTL, so the point is not listed in ``dv/cover_unreachable.txt`` and the run fails on it.
 
 ``frag_wb_drop_cover`` and ``frag_reserved_dead_cover`` in ``cal_frag_table_sva`` are the same property (``wb_pop && !wb_write``), so they always count the same (21).
 
