@@ -133,7 +133,7 @@ The slang frontend puts on every instance of a black box each parameter that it 
 Measured results
 ----------------
 
-Every figure below names the target that measured it. The test, formal and mutant figures come from one run of ``.ci/run`` on a clean clone of this tree before its last documentation changes and a change to how ``fce_frag_wb_blocked`` makes two random draws (``make test`` of it, ``fce_frag_second_first`` and ``fce_frag_stale_wb_churn`` then passed again with the same figures), with an empty HOME and an empty compiler cache, on 8 cores that also ran ``make synth``: 189 checks passed and none failed in 1,243 s, 118 tests among them. A run before it on the same tree, with a layout and ``make synth`` beside it, also passed all 189 checks, in 1,273 s. The tests print their figures on ``MEASURE`` lines in ``build/test/<test>.log``.
+Every figure below names the target that measured it. The test, formal and mutant figures come from one run of ``.ci/run`` on a clean clone of this tree before its last documentation changes and a change to how ``fce_frag_wb_blocked`` makes two random draws (``make test`` of it, ``fce_frag_second_first`` and ``fce_frag_stale_wb_churn`` then passed again with the same figures), with an empty HOME and an empty compiler cache, on 8 cores that also ran ``make synth``: 189 checks passed and none failed in 1,243 s, 118 tests among them. A run before it on the same tree, with a layout and ``make synth`` beside it, also passed all 189 checks, in 1,273 s. ``frag_second_first_late`` and ``fce_frag_second_first_late`` were added after these runs and passed in ``make test``. The tests print their figures on ``MEASURE`` lines in ``build/test/<test>.log``.
 
 | Figure | Target | Result | Measured by |
 |---|---|---|---|
