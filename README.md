@@ -1,7 +1,7 @@
 Calamansi-FCE
 =============
 
-The ``ID`` register reads 0xCA1F0100 (device 0xCA1F, version 1.0). This tree is not yet release 1.0. Every feature is built and no data corruption or hang is known, but these release checks are still open: ``make pnr`` over the whole engine (``cal_result_arb``, ``cal_miss_tracker`` and three of the four block modules have signed-off layouts, the other seven units and the top assembly have none), the gate-level test and the reset check from X on the final netlist, and a ``make coverage`` run on this RTL with every test, in which one cover point of the fragment write-back path (``frag_wb_known_cover``) is still expected to stay unhit.
+The ``ID`` register reads 0xCA1F0100 (device 0xCA1F, version 1.0). This tree is not yet release 1.0. Every feature is built and no data corruption or hang is known, but these release checks are still open: ``make pnr`` over the whole engine (``cal_result_arb``, ``cal_miss_tracker`` and three of the four block modules have signed-off layouts, the other seven units and the top assembly have none), the gate-level test and the reset check from X on the final netlist, and the one cover point of the fragment write-back path (``frag_wb_known_cover``) that ``make coverage`` on this RTL, with all 124 tests, left unhit.
 
 Calamansi-FCE is a receive flow classification engine for one 200 GbE port, written in SystemVerilog. It takes the first 128 bytes of every frame, one header per cycle at 384 MHz, and returns an action index, a 7-bit RSS queue and an exception code per packet handle. A 4-way, 2,048-entry flow cache carries most lookups. Misses are searched in a 4,096-rule ternary rule store organized as 16 mask groups (tuple space search), and rules can be inserted and deleted over APB4 while traffic runs.
 
@@ -156,9 +156,9 @@ Every figure below names the target that measured it. The test, formal and mutan
 | CI time, ``.ci/run`` on a clean clone | 30 minutes or less on 8 cores | 1,243 s (20.7 minutes), met. ``make test`` took 853 s with lint (60 s), elab (103 s) and formal (458 s) beside it, then ``make mutants-check`` 390 s | ``.ci/run``, ``TIME`` lines |
 | Clean build of ``tb_fce`` and of ``tb_frag``, CI flags, empty compiler cache | under 5 minutes on 8 cores | ``tb_fce`` 305 s, missed by 5 s (348 s in the run before), ``tb_frag`` 119 s, met, of which 10 s is Verilator's conversion (585 s before its per-cycle task became a class task). Both at ``-j 4`` in the same ``.ci/run``, with the other testbenches, lint, elab, formal and ``make synth`` running beside them | ``.ci/run`` (Verilator's Walltime line in ``build/test/build-<bench>.log``) |
 | Mutant copy build, one-line change | under 3 minutes | in the same ``.ci/run``, eight rows at a time: ``tb_fce`` 61 to 76 s, ``tb_cache`` 14 to 55 s, ``tb_tracker`` 25 to 165 s, ``tb_search`` 33 to 76 s, ``tb_frag`` 18 and 21 s, met, ``tb_parser`` 76 to 218 s, four of its five rows missed (193 to 218 s, and 204 to 252 s in the run before) | ``.ci/run`` (``make mutants-check``) |
-| Line and branch coverage per unit, one full run of the 112 tests then listed | 90% of each in every unit | met in every unit, lowest the update controller at 96.8% of lines and 96.4% of branches, then the flow cache (99.2% of branches) and the fragment table (98.8%), every other unit 100% | ``make coverage`` |
-| Toggle coverage per unit, same run | none | parser 87.0%, hash 98.7%, flow cache 96.6%, miss tracker 99.8%, rule search 99.9%, update controller 99.8%, fragment table 97.7%, registers 98.6%, result arbiter 100%, top level 99.1%, RAM and reset wrappers 82.9% | ``make coverage`` |
-| Functional cover points, same run | every point hit or listed | 107 of 110 hit in the full run, 108 with ``frag_wb_forced`` merged in from a rerun of ``tb_frag``, missed, ``frag_wb_blocked_c`` and ``frag_wb_known_cover`` not hit and listed in ``doc/verification.rst`` | ``make coverage`` |
+| Line and branch coverage per unit, one full run of the 124 tests of this tree | 90% of each in every unit | met in every unit, lowest the update controller at 96.4% of lines and 96.0% of branches, then the fragment table (98.9% of branches) and the flow cache (99.2%), every other unit 100% | ``make coverage`` |
+| Toggle coverage per unit, same run | none | parser 87.6%, hash 99.1%, flow cache 99.3%, miss tracker 99.9%, rule search 100%, update controller 99.8%, fragment table 96.7%, registers 100%, result arbiter 100%, top level 99.6%, RAM and reset wrappers 82.9% | ``make coverage`` |
+| Functional cover points, same run | every point hit or listed | 110 of 111 hit, ``frag_wb_known_cover`` not hit (no stimulus reaches it by the specification, not proved) | ``make coverage`` |
 | Coherence models | no error | both pass (3.76 million and 1.21 million states) | ``make model`` |
 
 ``make synth`` was run on the RTL of this release, the block splits and the port registers of the parser blocks, the park bank, ``cal_hash`` and ``cal_rule_search`` included, and meets both targets. Setup is timed with OpenSTA at the slow corner before placement, on data pins only, with the port budgets of ``syn/constraint.sdc``.
