@@ -315,7 +315,7 @@ Each line is a missed target, a failing test, an unbuilt feature or a known weak
 - ``fce_frag_expired_ways`` cannot see at the ports whether the sweep had already freed the expired series when the new series came to their set. In 4 of its 6 rounds with the port ready, every old piece was still parked when the new first fragment was accepted (14 of 20 pieces in all, ``make test``).
 - ``tb_tracker`` checks each fragment tag against one made from the packet handle. The tag is now the 8-bit entry index, so handles alias and that check is weaker than before.
 - The sweep-bound assertion of ``tb_frag`` has one cycle of margin, because the unit testbench applies the hold request one cycle later than the engine does.
-- ``make coverage COVERAGE_JOBS=2`` was run once in full on this release, with all 112 tests of ``dv/tests.list`` at the time passing, and took 1 hour 16 minutes on the shared host, against the half hour that CI aims at. It fails on three cover points of the fragment write-back path that no test hits: a result offered while the fragment table refuses write-backs (``frag_wb_blocked_c``), a write-back that waits ``FRAG_FORCE_AGE`` cycles (``frag_wb_forced_cover``), and a write-back into an entry whose result is already known (``frag_wb_known_cover``), which we expect to be unreachable but have not shown. ``frag_wb_forced``, a unit test added after the run, makes a write-back wait past ``FRAG_FORCE_AGE`` and hits ``frag_wb_forced_cover`` in a rerun of ``tb_frag`` merged with the full run. ``fce_frag_wb_blocked``, added later, hits ``frag_wb_blocked_c`` in 24 cycles of 23 of its 40 rounds, as counted by its checker in ``make test``, and ``fce_frag_second_first`` with ``fce_frag_second_first_late`` put every pair of clean, coded and empty first fragments of one series within 3 cycles of each other at D, with ``frag_wb_known_cover`` still at zero. The specification lets no stimulus reach that point (see ``doc/verification.rst``), so only a fault in the fragment table can hit it, but this is not proved for the RTL and the point is not listed as unreachable. ``make coverage`` has not been run in full again with these tests and with the RTL changes since, so the coverage figures above are from the earlier RTL.
+- ``make coverage COVERAGE_JOBS=2`` was run once in full on this release, with all 112 tests of ``dv/tests.list`` at the time passing, and took 1 hour 16 minutes on the shared host, against the half hour that CI aims at. It fails on three cover points of the fragment write-back path that no test hits: a result offered while the fragment table refuses write-backs (``frag_wb_blocked_c``), a write-back that waits ``FRAG_FORCE_AGE`` cycles (``frag_wb_forced_cover``), and a write-back into an entry whose result is already known (``frag_wb_known_cover``), which we expect to be unreachable but have not shown. ``frag_wb_forced``, a unit test added after the run, makes a write-back wait past ``FRAG_FORCE_AGE`` and hits ``frag_wb_forced_cover`` in a rerun of ``tb_frag`` merged with the full run. ``fce_frag_wb_blocked``, added later, hits ``frag_wb_blocked_c`` in 24 cycles of 23 of its 40 rounds, as counted by its checker in ``make test``, and ``fce_frag_second_first`` with ``fce_frag_second_first_late`` put every pair of clean, coded and empty first fragments of one series within 3 cycles of each other at D, with ``frag_wb_known_cover`` still at zero. The specification lets no stimulus reach that point (see ``doc/verification.rst``), so only a fault in the fragment table can hit it, but this is not proved for the RTL and the point is not listed as unreachable. ``make coverage COVERAGE_JOBS=2 SIM_BUILD_JOBS=2`` was then run in full on this tree with all 124 tests (123 data files merged, ``fce_enable_gate`` a known failure without a data file) in 4,358 s of wall time. Every other test passed, ``frag_wb_blocked_c`` and ``frag_wb_forced_cover`` are hit, and ``frag_wb_known_cover`` is the one point left unhit. The per-point counts in ``doc/verification.rst`` are still those of the earlier run.
 - Verilator counts 0 for the arms of the ``case`` in ``read_schedule`` of ``cal_update_reloc`` although they run, which costs the update controller 7 lines and 7 branches. Five ``else`` arms that saturate wait counters in the flow cache and the fragment table are not hit, and are not excluded because their reach is not proved.
 - The known bit that each park slot keeps is checked against the table's known bit of its entry in every cycle by the assertion ``frag_park_known`` in simulation only. The formal harness of the fragment table does not cover it.
 - ``make formal`` proves the merge pool on slots 0 to 7 only (the proof over all 64 slots timed out after 600 s), the miss tracker to depth 8 only, and the fragment write-back owner at 2 of the 64 fragment sets to depth 9 only. The unbounded owner proof (``frag_table.sby`` task ``sets2``, PDR) is not decided after 600 s and is not part of the target.
