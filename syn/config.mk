@@ -56,6 +56,12 @@ export CORE_UTILIZATION = 30
 export PLACE_DENSITY = 0.42
 endif
 
+# The rule search block cal_search_match has 2,581 ports on a block edge that M4 and M5 alone
+# must hold. At 40% its edge had 2,192 pin positions, so its core is made larger.
+ifeq ($(DESIGN_NAME),cal_search_match)
+export CORE_UTILIZATION = 25
+endif
+
 # Some units carry several key and mask buses (cal_update_ctrl has 5,261 ports), more than
 # M4 and M5 have positions for on the edge of the unit at this utilization. Their pins also
 # go on M6 and M7.
