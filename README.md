@@ -253,6 +253,7 @@ The runs below were made on the machine shared with other builds, at a load of 6
 | ``cal_regs``, unit grid | ``make pnr PNR_DESIGNS=cal_regs NUM_CORES=3`` | signed off | above | 70 minutes, of which 45 in detailed routing, 5.3 GB |
 | ``cal_flow_cache``, unit run with both ``cal_cache_state_bank`` instances from the signed-off block, first attempt | the unit step of ``make pnr PNR_DESIGNS=cal_flow_cache NUM_CORES=3``, through ``lay_out`` of ``syn/pnr.py`` with the block's abstract kept | clock tree synthesis, stopped in hold repair 92 minutes into the run | 34,772 cells after synthesis, a 375.5 um square die, 41% utilization after placement. Macro placement took 20 minutes and global placement 17. Setup -30.8 ps after detailed placement with an ideal clock, on the input-to-output path from ``update_cache_pending_index`` to ``cache_tracker_merge_valid_d``. Clock tree synthesis built one tree for the 32 RAM macros and the two block clock pins (average sink wire 665 um) and one for 3,027 register sinks, from a clock pin that the pin placer had put on the far corner. After its setup repair the worst setup slack was +2.1 ps, but 3,978 endpoints failed hold, worst -601 ps at RAM write data pins, and after 40 minutes of hold repair the worst hold slack was still -352 ps | 92 minutes, 1.5 GB |
 | ``cal_parser_tail``, block of the split parser (``PNR_BLOCK=1``) at 30% utilization | ``lay_out`` of ``syn/pnr.py`` for the block alone, ``PNR_BLOCK=1 NUM_CORES=3`` | detailed routing, 90% of the initial route with 11,661 violations, stopped for time 80 minutes into the run | 23,654 cells after synthesis, 3,602 um2 at 31% after placement. Setup +819.3 ps and hold +50.0 ps after detailed placement, setup +954.0 ps and hold +36.8 ps after global routing, no overflow, with 48.7% of M2, 42.2% of M3, 27.0% of M4 and 16.5% of M5 used (flow metrics) | 80 minutes, of which 42 in detailed routing |
+| ``cal_search_match``, block of ``cal_rule_search`` (``PNR_BLOCK=1``), first attempt | ``lay_out`` of ``syn/pnr.py`` for the block alone, ``PNR_BLOCK=1 NUM_CORES=2`` | pin placement failed: 2,581 ports for 2,192 positions on M4 and M5 at 40% utilization | 7,576 cells after synthesis. ``syn/config.mk`` now gives the block 25% utilization, which lengthens its edge past the 247.8 um that the pin placer asked for | 3 minutes |
 | ``cal_cache_state_bank``, block of ``cal_flow_cache``, first attempt | block step of ``make pnr PNR_DESIGNS=cal_flow_cache NUM_CORES=3``, stopped before the unit step | signed off | above | 110 minutes, of which 90 in detailed routing, 8.1 GB |
 | ``cal_frag_park_bank``, block of ``cal_frag_table``, first attempt | block step of ``make pnr PNR_DESIGNS=cal_frag_table NUM_CORES=3`` | clock tree synthesis, stopped after 240 repair iterations | 24,089 cells after synthesis. Setup +66.4 ps before placement, -241.5 ps after detailed placement and -157.7 ps (TNS -4,083 ps) after the repair iterations, 31 failing endpoints, all outputs ``bank_candidate_entry``, ``_next``, ``_handle`` and ``_has_next``. The paths ran from the input ``table_result_known`` through the release search and the slot read to those outputs, so they kept only the 40% of the cycle between two port budgets | 8 minutes |
 | ``cal_frag_park_bank``, second attempt, release search from bank flops | ``lay_out`` of ``syn/pnr.py`` for the block alone, ``PNR_BLOCK=1 NUM_CORES=3`` | signed off | above | 48 minutes, of which 33 in detailed routing, 4.5 GB |
