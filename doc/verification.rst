@@ -718,6 +718,8 @@ Proof results
 
 These results come from ``make formal FORMAL_JOBS=2`` (259 seconds in all, two proofs at a time), except the ``frag_table`` proof, which was added later (its ``bounded`` task by ``make formal FORMAL_PROOFS=frag_table:bounded``, its ``sets2`` task alone with ``sby -f dv/formal/frag_table.sby sets2``), and the full-size pool proof, which is not part of the target and was run alone from the same proof file. The host was shared with a CI run and a layout, so the times are wall-clock times under that load. A proof that does not report PASS within ``FORMAL_TIMEOUT`` (600 seconds) fails. A failing proof prints the last 20 lines of its log (``FORMAL_LOG_LINES``) under its FAIL line, so the CI log shows why it failed.
 
+Each proof must reach its verdict within ``FORMAL_TIMEOUT`` (1,200 s). The limit was 600 s until the update controller gained its wait for the registered group mask. Its ``cut`` task then passed in 259 s in ``make formal FORMAL_PROOFS="update_ctrl:cut update_ctrl:full"`` on a loaded host, but twice ran past 600 s without a verdict in ``.ci/run`` beside ``make test``, where the ``full`` task passed in 366 s.
+
 Every proof runs in a work directory of its own, ``build/formal/<file>-<task>``. The tasks of one proof file once shared a prefix, and ``make formal`` runs them at the same time. SymbiYosys then gives them one status database, ``<prefix>/status.sqlite``, and ``sby -f`` resets that database as each task starts. In about one run in twenty-five (2 of 50 runs of ``tracker_arbiter`` tasks ``width4`` and ``width8`` with one prefix, started within half a second of each other) a task ended with ``sqlite3.OperationalError: no such table: task_property_status`` instead of a verdict. This is the likely cause of a CI run in which ``formal-tracker_arbiter-width8`` failed and whose log was not kept. With a directory per task, 40 such runs gave no failure.
 
 .. list-table::
