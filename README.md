@@ -185,32 +185,30 @@ Every figure below names the target that measured it. The test, formal and mutan
 | Functional cover points, same run | every point hit or listed | 110 of 111 hit, ``frag_wb_known_cover`` not hit (no stimulus reaches it by the specification, not proved) | ``make coverage`` |
 | Coherence models | no error | both pass (3.76 million and 1.21 million states) | ``make model`` |
 
-``make synth`` was run on the RTL of this release, the block splits and the port registers of the parser blocks, the park bank, ``cal_hash`` and ``cal_rule_search`` included, and meets both targets. Setup is timed with OpenSTA at the slow corner before placement, on data pins only, with the port budgets of ``syn/constraint.sdc``.
+``make synth`` was run on the RTL of this tree, with the block splits of the parser, the park bank, the flow cache and the rule search, the registered configuration of the fragment table and the registered update reads of the rule search, and meets both targets. Setup is timed with OpenSTA at the slow corner before placement, on data pins only, with the port budgets of ``syn/constraint.sdc``. The run took 71 minutes on the shared host.
 
 | Figure | Target | Result | Measured by |
 |---|---|---|---|
-| Flip-flops outside SRAM macros | 40,000 or less | 37,955 | ``make synth`` |
-| Worst setup slack at 384 MHz, slow corner, after synthesis, data pins only | 0 ps or more | +429.7 ps, no failing endpoint | ``make synth`` |
-| Cells and SRAM macros | none | 325,357 cells, 124 macros, no latch | ``make synth`` |
+| Flip-flops outside SRAM macros | 40,000 or less | 38,300 | ``make synth`` |
+| Worst setup slack at 384 MHz, slow corner, after synthesis, data pins only | 0 ps or more | +345.2 ps, no failing endpoint | ``make synth`` |
+| Cells and SRAM macros | none | 327,845 cells, 124 macros, no latch | ``make synth`` |
 
 Per unit, from the same ``make synth`` run (worst setup slack of the paths that end in the unit):
 
 | Unit | Cells | Flip-flops | Macros | Worst setup slack |
 |---|---|---|---|---|
-| ``cal_parser`` | 50,402 | 9,194 | 0 | +1,344.4 ps |
+| ``cal_parser`` | 50,731 | 9,194 | 0 | +1,322.6 ps |
 | ``cal_hash`` | 34,148 | 2,862 | 0 | +1,132.1 ps |
-| ``cal_flow_cache`` | 80,768 | 8,505 | 32 | +900.9 ps |
-| ``cal_frag_table`` | 52,570 | 5,198 | 36 | +429.7 ps |
-| ``cal_miss_tracker`` | 30,421 | 5,011 | 0 | +642.8 ps |
-| ``cal_rule_search`` | 40,766 | 4,116 | 56 | +826.7 ps |
-| ``cal_update_ctrl`` | 22,286 | 1,124 | 0 | +753.1 ps |
+| ``cal_flow_cache`` | 80,768 | 8,505 | 32 | +883.1 ps |
+| ``cal_frag_table`` | 53,126 | 5,182 | 36 | +345.2 ps |
+| ``cal_miss_tracker`` | 30,421 | 5,011 | 0 | +619.6 ps |
+| ``cal_rule_search`` | 42,168 | 4,476 | 56 | +832.7 ps |
+| ``cal_update_ctrl`` | 22,487 | 1,125 | 0 | +702.6 ps |
 | ``cal_result_arb`` | 1,545 | 252 | 0 | +1,466.8 ps |
-| ``cal_regs`` | 12,424 | 1,691 | 0 | +678.8 ps |
-| top level (ports, reset synchronizer) | 27 | 2 | 0 | +714.4 ps |
+| ``cal_regs`` | 12,424 | 1,691 | 0 | +617.1 ps |
+| top level (ports, reset synchronizer) | 27 | 2 | 0 | +662.3 ps |
 
-The ``cal_rule_search`` and ``cal_update_ctrl`` rows are from the RTL before the probe data path moved into ``cal_search_match`` and the mask and action reads of the update controller were registered. The registers add 361 flops, counted from the RTL (the 328-bit mask, the 30-bit action entry, two read flags and one flag in the update controller), which would bring the engine to 38,316. ``make synth`` has not been run since.
-
-The worst path of the engine runs from a state register file macro of the fragment table to its head state register at D. Paths from the fragment table also end the worst paths into ``cal_regs`` and at the top level. Only a layout of the engine will show the wiring on them. The fragment table lost 26,001 cells against the run before, because the park bank no longer looks up the 256 known bits of the table for each of its slots.
+The worst path of the engine runs from a state register file macro of the fragment table to its head state register at D, at +345.2 ps, 84.5 ps less than before the expiry compare moved into the cycle before D. Paths from that macro's read register also end the worst paths into the miss tracker, the rule search, the update controller and ``cal_regs``. Only a layout of the engine will show the wiring on them.
 
 Gate-level results
 ------------------
