@@ -208,7 +208,7 @@ Per unit, from the same ``make synth`` run (worst setup slack of the paths that 
 | ``cal_regs`` | 12,424 | 1,691 | 0 | +617.1 ps |
 | top level (ports, reset synchronizer) | 27 | 2 | 0 | +662.3 ps |
 
-The worst path of the engine runs from a state register file macro of the fragment table to its head state register at D, at +345.2 ps, 84.5 ps less than before the expiry compare moved into the cycle before D. Paths from that macro's read register also end the worst paths into the miss tracker, the rule search, the update controller and ``cal_regs``. Only a layout of the engine will show the wiring on them.
+The worst path of the engine runs from a state register file macro of the fragment table to its head state register at D, at +345.2 ps, against +429.7 ps in the run before the fragment table changes of this tree. Paths from that macro's read register also end the worst paths into the miss tracker, the rule search, the update controller and ``cal_regs``. Only a layout of the engine will show the wiring on them.
 
 Gate-level results
 ------------------
