@@ -157,7 +157,7 @@ The slang frontend puts on every instance of a black box each parameter that it 
 Measured results
 ----------------
 
-Every figure below names the target that measured it. The test, formal and mutant figures come from one run of ``.ci/run`` on a clean clone of this tree before its last documentation changes and a change to how ``fce_frag_wb_blocked`` makes two random draws (``make test`` of it, ``fce_frag_second_first`` and ``fce_frag_stale_wb_churn`` then passed again with the same figures), with an empty HOME and an empty compiler cache, on 8 cores that also ran ``make synth``: 189 checks passed and none failed in 1,243 s, 118 tests among them. A run before it on the same tree, with a layout and ``make synth`` beside it, also passed all 189 checks, in 1,273 s. ``frag_second_first_late`` and ``fce_frag_second_first_late`` were added after these runs and passed in ``make test``. The tests print their figures on ``MEASURE`` lines in ``build/test/<test>.log``.
+Every figure below names the target that measured it. The test, formal and mutant figures come from one run of ``.ci/run`` on a clean clone of this tree before its last documentation changes, with an empty HOME and an empty compiler cache, on 8 cores with no other build running: 199 checks passed and none failed in 1,035 s, 128 tests among them. The tests print their figures on ``MEASURE`` lines in ``build/test/<test>.log``.
 
 | Figure | Target | Result | Measured by |
 |---|---|---|---|
@@ -173,13 +173,13 @@ Every figure below names the target that measured it. The test, formal and mutan
 | New series in a set whose four ways hold expired series of other keys, port ready and with one way reserved | four taken, the fifth ``FRAG_SET_FULL``, as the model predicts | 6 and 2 rounds, every result equal to the model, old pieces still parked at the new first fragment in 4 of 6 rounds | ``make test`` (``fce_frag_expired_ways``) |
 | Results offered while the fragment table refuses write-backs (cover point ``frag_wb_blocked_c``) | hit | 25 cycles in 24 of 40 rounds, counted by its checker, every result equal to the model | ``make test`` (``fce_frag_wb_blocked``) |
 | Rule inserts that need relocation moves, five rounds under line-rate traffic | every moved rule still found | 5 inserts after one move and 5 after two (update controller checker), 15 rules moved, 945 flow checks | ``make test`` (``fce_relocate``) |
-| Rule update commit, largest of 1,000 random commands under 64-byte line-rate traffic | 3,000 cycles or less | 812 cycles | ``make test`` (``fce_rule_update_hitless``) |
+| Rule update commit, largest of 1,000 random commands under 64-byte line-rate traffic | 3,000 cycles or less | 814 cycles | ``make test`` (``fce_rule_update_hitless``) |
 | Rules refused while loading 4,096 random rules over 16 masks | 0 | 0 on three seeds | ``make test`` (``fce_capacity_seed1`` to ``3``, ``search_capacity_seed1`` to ``3``) |
-| Formal proofs | every proof decided | 12 of 12 pass, the merge pool on 8 of its 64 slots, the miss tracker to depth 8, the fragment write-back owner at 2 of 64 sets to depth 9 | ``make formal`` |
+| Formal proofs | every proof decided | 12 of 12 pass within the 1,200 s limit, the merge pool on 8 of its 64 slots, the miss tracker to depth 8, the fragment write-back owner at 2 of 64 sets to depth 9. The ``update_ctrl`` proofs took 430 s (``cut``) and 629 s (``full``) beside ``make test`` | ``make formal`` |
 | Mutation table, all 30 rows, every unit in CI (deliberate test bugs in copies) | every row killed or listed | 29 killed, M25 survives and is proved equivalent by eqy | ``make mutants-check`` |
-| CI time, ``.ci/run`` on a clean clone | 30 minutes or less on 8 cores | 1,243 s (20.7 minutes), met. ``make test`` took 853 s with lint (60 s), elab (103 s) and formal (458 s) beside it, then ``make mutants-check`` 390 s | ``.ci/run``, ``TIME`` lines |
-| Clean build of ``tb_fce`` and of ``tb_frag``, CI flags, empty compiler cache | under 5 minutes on 8 cores | ``tb_fce`` 305 s, missed by 5 s (348 s in the run before), ``tb_frag`` 119 s, met, of which 10 s is Verilator's conversion (585 s before its per-cycle task became a class task). Both at ``-j 4`` in the same ``.ci/run``, with the other testbenches, lint, elab, formal and ``make synth`` running beside them. Since then the test classes of ``tb_fce`` take a precompiled header, and ``tb_fce`` alone at ``-j 2`` on the loaded host went from 496 s (817 s of CPU) to 344 s (636 s of CPU) | ``.ci/run`` (Verilator's Walltime line in ``build/test/build-<bench>.log``), ``make build/sim/tb_fce/sim SIM_BUILD_JOBS=2`` |
-| Mutant copy build, one-line change | under 3 minutes | in the same ``.ci/run``, eight rows at a time: ``tb_fce`` 61 to 76 s, ``tb_cache`` 14 to 55 s, ``tb_tracker`` 25 to 165 s, ``tb_search`` 33 to 76 s, ``tb_frag`` 18 and 21 s, met, ``tb_parser`` 76 to 218 s, four of its five rows missed (193 to 218 s, and 204 to 252 s in the run before). Since then ``tb_parser`` builds its offer task once and splits its generated files, and its copies took 11 to 59 s one row at a time on the loaded host, against 83 to 122 s before the change | ``.ci/run`` (``make mutants-check``), ``make mutants-check MUTANT_UNITS=parser MUTANT_JOBS=1 MUTANT_BUILD_JOBS=2`` |
+| CI time, ``.ci/run`` on a clean clone | 30 minutes or less on 8 cores | 1,035 s (17.3 minutes), met. ``make test`` took 763 s with lint (71 s), elab (105 s) and formal (629 s) beside it, then ``make mutants-check`` 230 s | ``.ci/run``, ``TIME`` lines |
+| Clean build of ``tb_fce`` and of ``tb_frag``, CI flags, empty compiler cache | under 5 minutes on 8 cores | ``tb_fce`` 309 s, missed by 9 s, of which 86 s is Verilator's conversion, ``tb_frag`` 127 s, met. Both at ``-j 4`` in the same ``.ci/run``, with the other testbenches, lint, elab and formal running beside them | ``.ci/run`` (Verilator's Walltime line in ``build/test/build-<bench>.log``) |
+| Mutant copy build, one-line change | under 3 minutes | in the same ``.ci/run``, eight rows at a time: ``tb_fce`` 58 to 61 s, ``tb_parser`` 15 to 87 s, ``tb_cache`` 7 to 43 s, ``tb_tracker`` 20 to 117 s, ``tb_search`` 14 to 74 s, ``tb_frag`` 16 to 28 s, all met | ``.ci/run`` (``make mutants-check``) |
 | Line and branch coverage per unit, one full run of 124 tests, on this tree before the rule search block split | 90% of each in every unit | met in every unit, lowest the update controller at 96.4% of lines and 96.0% of branches, then the fragment table (98.9% of branches) and the flow cache (99.2%), every other unit 100% | ``make coverage`` |
 | Toggle coverage per unit, same run | none | parser 87.6%, hash 99.1%, flow cache 99.3%, miss tracker 99.9%, rule search 100%, update controller 99.8%, fragment table 96.7%, registers 100%, result arbiter 100%, top level 99.6%, RAM and reset wrappers 82.9% | ``make coverage`` |
 | Functional cover points, same run | every point hit or listed | 110 of 111 hit, ``frag_wb_known_cover`` not hit (no stimulus reaches it by the specification, not proved) | ``make coverage`` |
@@ -404,5 +404,5 @@ Each line is a missed target, a failing test, an unbuilt feature or a known weak
 - Re-own at D is tested only at the top level, because the cache unit testbench's tracker stand-in has no predecessors. Fills ahead of their install (coherence case 5) are checked only through later hits, because the write order is not visible at the ports.
 - In ``cal_regs`` the command valid towards the update controller is not gated by reset. The controller is held in the same reset, so nothing can act on it, but no check covers it.
 - ``syn/synth.py`` run on a unit alone ends with a failure for the missing reset synchronizer flops, which exist only in ``cal_fce``. Its figures are still printed.
-- The clean build of ``tb_fce`` missed its 5-minute target in both ``.ci/run`` runs of this tree, at 305 s and 348 s, with ``make synth`` and in the first run a layout running beside CI, against 278 s before the tests added since. Mutant copies of ``tb_parser`` took 193 to 218 s and 204 to 252 s in the same runs, against the 3-minute target and 47 to 142 s before the parser's block registers moved. The testbench changes described under Build time in the verification notes cut the ``tb_fce`` build from 496 s to 344 s at ``-j 2`` and the ``tb_parser`` copies to 11 to 59 s on the loaded host, but ``.ci/run`` has not been run since, so both targets stay listed as missed. Neither was measured on a quiet machine.
+- The clean build of ``tb_fce`` took 309 s in ``.ci/run`` on a clean clone of this tree, 9 s past its 5-minute target, of which 86 s was Verilator's conversion. The testbench changes described under Build time in the verification notes cut the build from 496 s to 344 s at ``-j 2`` on the loaded host, and the ``tb_parser`` mutant copies, which missed before, now take 15 to 87 s.
 - ``dv/scripts/run_coverage.py`` still builds ``tb_frag`` at ``-O0``, for a reason that no longer holds since its per-cycle task became a class task. An instrumented build at a higher level has not been measured.
