@@ -323,7 +323,7 @@ The first layout of ``cal_parser_walk`` missed setup by 66.3 ps on the path that
 
 We stopped the run of ``cal_parser_tail`` for time, before it showed a failure, so it is not counted as an attempt. Its timing after global routing has ample margin, and the violations of its initial route are about 1.5 times those of ``cal_cache_state_bank``, which cleared in six repair iterations.
 
-The first unit run of ``cal_flow_cache`` is the first layout of a unit with RAM macros to reach clock tree synthesis. Its clock tree was 300 to 560 ps deep at the fast corner, against the 88 ps of launching latency that a unit input is given, so hold failed on thousands of paths from the unit inputs, and the run could not have finished in the layout window. We count it as the first attempt at the unit. The clock pin and macro cluster settings described below take the repair to 184 endpoints of at most 25.6 ps on a copy of this placement. A second attempt needs them, and the path from ``update_cache_pending_index`` to ``cache_tracker_merge_valid_d`` must start or end at a flop. The units ``cal_frag_table`` and ``cal_parser`` have not been laid out as units. The top assembly was tried with ``python3 syn/pnr.py --partial --cores 2 --work <work> cal_fce`` on the units that have an abstract, in a work folder holding a copy of each abstract:
+The first unit run of ``cal_flow_cache`` is the first layout of a unit with RAM macros to reach clock tree synthesis. Its clock tree was 300 to 560 ps deep at the fast corner, against the 88 ps of launching latency that a unit input is given, so hold failed on thousands of paths from the unit inputs, and the run could not have finished in the layout window. We count it as the first attempt at the unit. The clock pin and macro cluster settings described under Layout take the repair to 184 endpoints of at most 25.6 ps on a copy of this placement. A second attempt needs them, and the path from ``update_cache_pending_index`` to ``cache_tracker_merge_valid_d`` must start or end at a flop. The units ``cal_frag_table`` and ``cal_parser`` have not been laid out as units. The top assembly was tried with ``python3 syn/pnr.py --partial --cores 2 --work <work> cal_fce`` on the units that have an abstract, in a work folder holding a copy of each abstract:
 
 | Trial | Units | Furthest step | Result |
 |---|---|---|---|
