@@ -123,7 +123,7 @@ The four buffered keys stay. A miss key has no other copy in the cache between D
 Miss tracker and ordering
 -------------------------
 
-A miss takes an entry and a pool slot. Later packets of the same key find the pending way at D, take a pool slot and join the entry's chain. When the search returns, the entry stores the action and releases its chain in order through the result arbiter, where released results have priority. The entry requests its fill in a cycle in which its chain is empty and nothing merges into it. From then on D treats the pending way as a hit on the stored result, so later packets leave through the pipeline behind the chain.
+A miss takes an entry and a pool slot. Later packets of the same key find the pending way at D, take a pool slot and join the entry's chain. When the search returns, the entry stores the rule index and its action, or the no-match flag, and releases its chain in order through the result arbiter, where released results have priority. A no-match header takes ``DEFAULT_ACTION`` as it leaves the chain, from a copy registered at the unit input, and not when the search returns. A flow that keeps merging holds its entry for any length of time, so a value taken at the search would reach headers accepted long after a later write. The copy lags the register by one cycle, and a header accepted after a write needs at least ten cycles to reach D. The entry requests its fill in a cycle in which its chain is empty and nothing merges into it. From then on D treats the pending way as a hit on the stored result, so later packets leave through the pipeline behind the chain.
 
 A landing fill is also written into the read data held at S8, in the skid and at D for its set and way, so no header uses an owner's stored result once the fill has landed. The entry is therefore freed the cycle after its fill is accepted. An earlier rule, which freed an entry only after every header that read the set before the fill had passed D, deadlocks when the header at D waits for a free entry, and the coherence models found it (``doc/coherence.rst``). A fill is held back while an install of its way is still in the install buffer.
 

@@ -405,7 +405,6 @@ module cal_fce
   cal_rule_search u_rule_search (
     .clk                          (clk),
     .rst_n                        (rst_sync_n),
-    .cfg                          (cfg),
     .cache_search_req_valid_d     (cache_search_req_valid_d),
     .cache_search_req_entry_d     (cache_search_req_entry_d),
     .cache_search_req_key_d       (cache_search_req_key_d),

@@ -5,7 +5,7 @@ module cal_miss_tracker
 (
     input  logic                                  clk,
     input  logic                                  rst_n,
-    // Released results carry the action resolved by the search.
+    // Only the default action is used.
     // verilator lint_off UNUSEDSIGNAL
     input  cal_cfg_t                              cfg,
     // verilator lint_on UNUSEDSIGNAL
@@ -135,6 +135,21 @@ module cal_miss_tracker
   logic                                                          out_write_q;
   logic                                                          out_push;
   logic                                                          out_pop;
+  logic             [       ACTION_WIDTH-1:0]                    release_action;
+
+  // CONFIGURATION
+  // The default action is registered at the port, so that no path of the unit starts at the
+  // register block. A write reaches the release one cycle after it completes, well before any
+  // header accepted after it can have passed D.
+  logic             [       ACTION_WIDTH-1:0]                    cfg_default_action_q;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      cfg_default_action_q <= CFG_RESET.default_action;
+    end else begin
+      cfg_default_action_q <= cfg.default_action;
+    end
+  end
 
   // INPUT DECODE
   assign alloc_bit = MISS_ENTRIES'(cache_tracker_alloc_valid_d) << cache_tracker_alloc_entry_d;
@@ -479,10 +494,15 @@ module cal_miss_tracker
     end
   end
 
+  // A no-match entry takes the default action as each header leaves the chain, not when the
+  // search answers, because a flow that keeps merging holds its entry for any length of time.
+  assign release_action = info_q[release_entry_q].result.no_match ? cfg_default_action_q
+      : info_q[release_entry_q].action;
+
   always_ff @(posedge clk) begin
     if (out_push) begin
       out_q[out_write_q].handle    <= release_handle;
-      out_q[out_write_q].action    <= info_q[release_entry_q].action;
+      out_q[out_write_q].action    <= release_action;
       out_q[out_write_q].queue     <= release_queue;
       out_q[out_write_q].exception <= EXC_NONE;
       out_tag_valid_q[out_write_q] <= release_tag_valid;

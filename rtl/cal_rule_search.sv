@@ -5,10 +5,6 @@ module cal_rule_search
 (
     input logic clk,
     input logic rst_n,
-    // Only the default action is used here.
-    /* verilator lint_off UNUSEDSIGNAL */
-    input cal_cfg_t cfg,
-    /* verilator lint_on UNUSEDSIGNAL */
     // search requests from the decision stage
     input logic cache_search_req_valid_d,
     input logic [MISS_ID_WIDTH-1:0] cache_search_req_entry_d,
@@ -173,7 +169,6 @@ module cal_rule_search
   cal_search_probe u_probe (
       .clk                  (clk),
       .rst_n                (rst_n),
-      .default_action       (cfg.default_action),
       .patch_valid          (update_search_patch_valid),
       .patch_insert         (update_search_patch_insert),
       .patch_slot           (update_search_patch_slot),

@@ -5,7 +5,6 @@ module cal_search_probe
 (
     input  logic                                                       clk,
     input  logic                                                       rst_n,
-    input  logic            [    ACTION_WIDTH-1:0]                     default_action,
     // pending rule of the update in flight, seen by searches requested after the update point
     input  logic                                                       patch_valid,
     input  logic                                                       patch_insert,
@@ -436,7 +435,7 @@ module cal_search_probe
     end else if (done_leave && !done_found_q) begin
       resp_request_q <= done_request_q;
       resp_result_q  <= '{no_match: 1'b1, index: '0};
-      resp_action_q  <= default_action;
+      resp_action_q  <= '0;
     end
   end
 

@@ -42,6 +42,8 @@ module cal_miss_tracker_sva
     input logic [MISS_ID_WIDTH-1:0] cache_tracker_free_entry,
     input logic search_tracker_resp_valid,
     input logic [MISS_ID_WIDTH-1:0] search_tracker_resp_entry,
+    input cal_rule_ref_t search_tracker_resp_result,
+    input logic [ACTION_WIDTH-1:0] cfg_default_action,
     input logic tracker_arb_valid,
     input cal_result_t tracker_arb_result,
     input logic arb_tracker_ready,
@@ -286,6 +288,56 @@ module cal_miss_tracker_sva
   assert property (append_valid |-> append_handle_new)
   else $error("%m: handle %0d appended while already waiting", cache_tracker_handle_d);
 
+  // DEFAULT ACTION AT RELEASE
+  // The checker keeps its own copy of each entry's no-match flag and of the release FIFO. A
+  // no-match result must carry the register value of the cycle before its release, so a header
+  // accepted after a write can never leave with the old value.
+  logic [MISS_ENTRIES-1:0] no_match_q;
+  logic [ACTION_WIDTH-1:0] default_previous_q;
+  logic [RELEASE_FIFO_DEPTH-1:0] shadow_check_q;
+  logic [RELEASE_FIFO_DEPTH-1:0][ACTION_WIDTH-1:0] shadow_action_q;
+  logic [RELEASE_COUNT_WIDTH-1:0] shadow_count_q;
+  logic shadow_pop;
+  logic shadow_write;
+
+  assign shadow_pop = tracker_arb_valid && arb_tracker_ready;
+  assign shadow_write = 1'(shadow_count_q - RELEASE_COUNT_WIDTH'(shadow_pop));
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      no_match_q         <= '0;
+      default_previous_q <= '0;
+      shadow_check_q     <= '0;
+      shadow_action_q    <= '0;
+      shadow_count_q     <= '0;
+    end else begin
+      default_previous_q <= cfg_default_action;
+      if (search_tracker_resp_valid) begin
+        no_match_q[search_tracker_resp_entry] <= search_tracker_resp_result.no_match;
+      end
+      if (shadow_pop) begin
+        shadow_check_q[0]  <= shadow_check_q[1];
+        shadow_action_q[0] <= shadow_action_q[1];
+      end
+      if (release_fire) begin
+        shadow_check_q[shadow_write]  <= no_match_q[release_entry];
+        shadow_action_q[shadow_write] <= default_previous_q;
+      end
+      shadow_count_q <= shadow_count_q + RELEASE_COUNT_WIDTH'(release_fire)
+          - RELEASE_COUNT_WIDTH'(shadow_pop);
+    end
+  end
+
+  tracker_no_match_takes_register :
+  assert property ((shadow_pop && shadow_check_q[0]) |->
+      (tracker_arb_result.action == shadow_action_q[0]))
+  else $error("%m: no-match result of handle %0d carries action %h, register held %h",
+              tracker_arb_result.handle, tracker_arb_result.action, shadow_action_q[0]);
+
+  tracker_shadow_count :
+  assert property (shadow_count_q == out_count)
+  else $error("%m: release FIFO count %0d, checker count %0d", out_count, shadow_count_q);
+
   // FAIRNESS
   // With round-robin selection a waiting entry is passed over at most once by each other entry.
   logic [MISS_ENTRIES-1:0][5:0] passed_over_q;
@@ -352,6 +404,8 @@ bind cal_miss_tracker cal_miss_tracker_sva u_cal_miss_tracker_sva (
     .cache_tracker_free_entry   (cache_tracker_free_entry),
     .search_tracker_resp_valid  (search_tracker_resp_valid),
     .search_tracker_resp_entry  (search_tracker_resp_entry),
+    .search_tracker_resp_result (search_tracker_resp_result),
+    .cfg_default_action         (cfg.default_action),
     .tracker_arb_valid          (tracker_arb_valid),
     .tracker_arb_result         (tracker_arb_result),
     .arb_tracker_ready          (arb_tracker_ready),

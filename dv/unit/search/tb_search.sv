@@ -9,7 +9,6 @@ module tb_search;
   localparam int unsigned RequestTimeout = 20_000;
   localparam int unsigned PrepareLimit = 31;
   localparam int unsigned InitLimit = NUM_RULES + 8;
-  localparam logic [ACTION_WIDTH-1:0] DefaultAction = 16'hdef0;
 
   string                                                       test_name;
   int unsigned                                                 seed;
@@ -19,7 +18,6 @@ module tb_search;
   // DUT PORTS
   logic                                                        clk;
   logic                                                        rst_n;
-  cal_cfg_t                                                    cfg;
   logic                                                        cache_search_req_valid_d;
   logic            [   MISS_ID_WIDTH-1:0]                      cache_search_req_entry_d;
   cal_key_t                                                    cache_search_req_key_d;
@@ -90,7 +88,6 @@ module tb_search;
   cal_rule_search u_rule_search (
       .clk                           (clk),
       .rst_n                         (rst_n),
-      .cfg                           (cfg),
       .cache_search_req_valid_d      (cache_search_req_valid_d),
       .cache_search_req_entry_d      (cache_search_req_entry_d),
       .cache_search_req_key_d        (cache_search_req_key_d),
@@ -241,7 +238,7 @@ module tb_search;
     expect_t best;
     best.found  = 1'b0;
     best.index  = '0;
-    best.action = DefaultAction;
+    best.action = '0;
     for (int unsigned index = 0; index < NUM_RULES; index++) begin
       if (model_used[index] && ((key & model_mask[model_group[index]]) == model_value[index])) begin
         if (!best.found || (model_priority[index] > model_priority[best.index])) begin
@@ -399,7 +396,7 @@ module tb_search;
   function automatic bit result_matches(expect_t expected, cal_rule_ref_t result,
                                         logic [ACTION_WIDTH-1:0] action);
     if (!expected.found) begin
-      return result.no_match && (action == DefaultAction);
+      return result.no_match;
     end
     return !result.no_match && (result.index == expected.index) && (action == expected.action);
   endfunction
@@ -1153,8 +1150,6 @@ module tb_search;
     if (!$value$plusargs("test=%s", test_name)) test_name = "random";
     $display("test %s seed %0d", test_name, seed);
 
-    cfg = '0;
-    cfg.default_action = DefaultAction;
     regs_update_cmd = '0;
     regs_update_cmd_valid = 1'b0;
     cache_search_req_valid_d = 1'b0;
