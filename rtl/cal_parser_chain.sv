@@ -59,6 +59,9 @@ module cal_parser_chain
         next_walk.active = 1'b0;
         next_walk.cut_frame = cut_frame;
         next_walk.cut_window = cut_window;
+        // The walk marks a Fragment header on arrival. A cut one holds no readable series key,
+        // so the mark is taken back here.
+        next_walk.fragment_seen = walk.fragment_seen && !walk.at_fragment;
       end else if (walk.at_fragment && nonfirst) begin
         next_walk.active   = 1'b0;
         next_walk.nonfirst = 1'b1;

@@ -15,7 +15,7 @@ module cal_parser_ip
   // A check only applies when the bytes it reads lie inside the window.
   localparam bit VersionReadable = START < HDR_BYTES;
   localparam bit TotalLengthReadable = START + 4 <= HDR_BYTES;
-  localparam bit FlagsReadable = START + 8 <= HDR_BYTES;
+  localparam bit FixedInWindow = START + IPV4_HEADER_BYTES <= HDR_BYTES;
   localparam bit PayloadLengthReadable = START + 6 <= HDR_BYTES;
 
   logic [         3:0] version;
@@ -29,6 +29,7 @@ module cal_parser_ip
   logic [         7:0] next_header;
   logic [         5:0] v4_header_bytes;
   logic                ihl_short;
+  logic                v4_key_readable;
   logic [EndWidth-1:0] frame_end;
   logic [EndWidth-1:0] v4_header_end;
   logic [EndWidth-1:0] v4_datagram_end;
@@ -55,8 +56,12 @@ module cal_parser_ip
   assign ip.v4_cut_window = v4_header_end > EndWidth'(HDR_BYTES);
   assign ip.v4_ihl = ihl;
   assign ip.v4_next = next_class(protocol, 1'b0);
-  assign ip.v4_fragment = FlagsReadable && (more_fragments || (fragment_offset != '0));
-  assign ip.v4_nonfirst = FlagsReadable && (fragment_offset != '0);
+
+  // A fragment is marked only when the series key in the fixed 20 bytes can be read. Cut
+  // options, a bad version or a short IHL do not prevent it.
+  assign v4_key_readable = FixedInWindow && (EndWidth'(START + IPV4_HEADER_BYTES) <= frame_end);
+  assign ip.v4_fragment = v4_key_readable && (more_fragments || (fragment_offset != '0));
+  assign ip.v4_nonfirst = v4_key_readable && (fragment_offset != '0);
 
   // IPV6
   assign v6_datagram_end = EndWidth'(START + IPV6_HEADER_BYTES) + EndWidth'(payload_length);

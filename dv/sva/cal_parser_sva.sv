@@ -3,31 +3,34 @@ module cal_parser_sva
   import cal_pkg::*;
   import cal_parser_pkg::*;
 (
-    input logic                                   clk,
-    input logic                                   rst_n,
-    input logic                                   pipe_hold,
-    input logic                                   hdr_accept,
-    input logic             [                7:0] parser_valid_stages,
-    input logic             [                7:0] parser_epoch_stages,
-    input logic                                   parser_valid_s7,
-    input cal_parse_t                             parser_result_s7,
-    input cal_sideband_t                          parser_sideband_s7,
-    input cal_sideband_t                          sideband_s6,
-    input logic                                   outer_active_s3,
-    input logic                                   outer_upper_s3,
-    input logic             [      POSITIONS-1:0] outer_upper_at_s3,
-    input logic             [      POSITIONS-1:0] outer_protocol_at_s3,
-    input logic             [      POSITIONS-1:0] outer_fragment_at_s3,
-    input logic                                   inner_active_s6,
-    input logic             [      POSITIONS-1:0] inner_upper_at_s6,
-    input logic             [      POSITIONS-1:0] inner_protocol_at_s6,
-    input logic             [      POSITIONS-1:0] inner_fragment_at_s6,
-    input cal_l3_e                                inner_l3_type_s4,
-    input logic             [INNER_L3_STARTS-1:0] inner_start_s4,
-    input logic             [OUTER_L3_STARTS-1:0] outer_start_s1,
-    input cal_parser_walk_t                       outer_walk_s6,
-    input cal_parser_walk_t                       inner_walk_s6,
-    input logic                                   mac_error_s6
+    input logic                                       clk,
+    input logic                                       rst_n,
+    input logic                                       pipe_hold,
+    input logic                                       hdr_accept,
+    input logic                 [                7:0] parser_valid_stages,
+    input logic                 [                7:0] parser_epoch_stages,
+    input logic                                       parser_valid_s7,
+    input cal_parse_t                                 parser_result_s7,
+    input cal_sideband_t                              parser_sideband_s7,
+    input cal_sideband_t                              sideband_s6,
+    input logic                                       outer_active_s3,
+    input logic                                       outer_upper_s3,
+    input logic                 [      POSITIONS-1:0] outer_upper_at_s3,
+    input logic                 [      POSITIONS-1:0] outer_protocol_at_s3,
+    input logic                 [      POSITIONS-1:0] outer_fragment_at_s3,
+    input logic                                       inner_active_s6,
+    input logic                 [      POSITIONS-1:0] inner_upper_at_s6,
+    input logic                 [      POSITIONS-1:0] inner_protocol_at_s6,
+    input logic                 [      POSITIONS-1:0] inner_fragment_at_s6,
+    input cal_l3_e                                    inner_l3_type_s4,
+    input logic                 [INNER_L3_STARTS-1:0] inner_start_s4,
+    input logic                 [OUTER_L3_STARTS-1:0] outer_start_s1,
+    input cal_parser_walk_t                           outer_walk_s6,
+    input cal_parser_walk_t                           inner_walk_s6,
+    input cal_parser_outer_l2_t                       outer_l2_s6,
+    input cal_parser_tunnel_t                         tunnel_s6,
+    input logic                 [FRAME_LEN_WIDTH-1:0] frame_len_s6,
+    input logic                                       mac_error_s6
 );
 
   // STAGE HANDSHAKE
@@ -173,6 +176,56 @@ module cal_parser_sva
       parser_result_s7.exception == EXC_TRUNCATED)
   else $error("%m: outer header cut by the frame without TRUNCATED");
 
+  // FRAGMENT SERIES KEY
+  // The key of a marked fragment ends with the fixed IPv4 header or with the IPv6 Fragment
+  // header. A mark without a known end is taken as unreadable.
+  localparam int unsigned KeyEndWidth = FRAME_LEN_WIDTH + 1;
+
+  logic [KeyEndWidth-1:0] outer_key_end;
+  logic [KeyEndWidth-1:0] inner_key_end;
+  logic                   outer_key_ok;
+  logic                   inner_key_ok;
+
+  always_comb begin
+    outer_key_end = '1;
+    for (int unsigned candidate = 0; candidate < OUTER_L3_STARTS; candidate++) begin
+      if (outer_l2_s6.start[candidate] && (outer_l2_s6.l3_type == L3_IPV4)) begin
+        outer_key_end = KeyEndWidth'(4 * (OUTER_L3_FIRST + candidate) + OUTER_ALIGN +
+                                     IPV4_HEADER_BYTES);
+      end
+    end
+    for (int unsigned position = 0; position < POSITIONS; position++) begin
+      if (outer_walk_s6.fragment_at[position] && (outer_l2_s6.l3_type == L3_IPV6)) begin
+        outer_key_end = KeyEndWidth'(4 * position + OUTER_ALIGN + FRAGMENT_HEADER_BYTES);
+      end
+    end
+  end
+
+  always_comb begin
+    inner_key_end = '1;
+    for (int unsigned candidate = 0; candidate < INNER_L3_STARTS; candidate++) begin
+      if (tunnel_s6.inner_start[candidate] && (tunnel_s6.inner_l3_type == L3_IPV4)) begin
+        inner_key_end = KeyEndWidth'(4 * (INNER_L3_FIRST + candidate) + INNER_ALIGN +
+                                     IPV4_HEADER_BYTES);
+      end
+    end
+    for (int unsigned position = 0; position < POSITIONS; position++) begin
+      if (inner_walk_s6.fragment_at[position] && (tunnel_s6.inner_l3_type == L3_IPV6)) begin
+        inner_key_end = KeyEndWidth'(4 * position + INNER_ALIGN + FRAGMENT_HEADER_BYTES);
+      end
+    end
+  end
+
+  assign outer_key_ok = !outer_walk_s6.fragment_seen ||
+      ((outer_key_end <= KeyEndWidth'(frame_len_s6)) && (outer_key_end <= KeyEndWidth'(HDR_BYTES)));
+  assign inner_key_ok = !inner_walk_s6.fragment_seen ||
+      ((inner_key_end <= KeyEndWidth'(frame_len_s6)) && (inner_key_end <= KeyEndWidth'(HDR_BYTES)));
+
+  fragment_key_readable :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      parser_valid_stages[6] |-> outer_key_ok && inner_key_ok)
+  else $error("%m: fragment marked with a series key past the frame or the window");
+
   // WALK INVARIANTS
   logic outer_start_ok;
   logic outer_upper_ok;
@@ -246,5 +299,8 @@ bind cal_parser cal_parser_sva u_cal_parser_sva (
     .outer_start_s1      (outer_l2_q[1].start),
     .outer_walk_s6       (outer_walk_q[6]),
     .inner_walk_s6       (inner_walk_s6),
+    .outer_l2_s6         (outer_l2_q[6]),
+    .tunnel_s6           (tunnel_q[6]),
+    .frame_len_s6        (context_q[6].frame_len),
     .mac_error_s6        (context_q[6].mac_error)
 );
