@@ -17,6 +17,7 @@ typedef struct {
   bit [12:0]  offset;       // 8-byte units
   bit [15:0]  payload_len;
   bit [31:0]  ident;
+  bit [7:0]   version;      // IP version of a marked fragment
   int         vlans;
   int         l4_start;
 } parse_level_t;
@@ -97,6 +98,23 @@ function automatic void parse_ipv4(input logic [HDR_WIDTH-1:0] data, input int f
   ihl = parse_byte(data, start) [3:0];
   header_len = (ihl >= 5) ? int'(ihl) * 4 : 20;
   total_len = int'(parse_word16(data, start + 2));
+
+  // Fragment fields come from the fixed 20 bytes alone, so a bad version or IHL and cut
+  // options still leave the fragment marked.
+  if (start + 20 <= frame_len && parse_visible(start, 20)) begin
+    level.more = parse_byte(data, start + 6) [5];
+    level.offset = parse_word16(data, start + 6) [12:0];
+    level.fragment = level.more || (level.offset != 0);
+    level.first = (level.offset == 0);
+    level.ident = {16'd0, parse_word16(data, start + 4)};
+    level.payload_len = 16'(total_len - int'(ihl) * 4);
+    level.version = 8'd4;
+    level.src_addr = {96'd0, parse_word32(data, start + 12)};
+    level.dst_addr = {96'd0, parse_word32(data, start + 16)};
+    level.protocol = parse_byte(data, start + 9);
+  end
+
+  // Header checks
   if (version != 4 || ihl < 5) parse_fail(walk, EXC_BAD_IP);
   if (parse_visible(start + 2, 2)) begin
     if (total_len < header_len) walk.conditions[EXC_BAD_IP] = 1'b1;
@@ -106,15 +124,6 @@ function automatic void parse_ipv4(input logic [HDR_WIDTH-1:0] data, input int f
 
   level.present = 1'b1;
   level.l3_type = L3_IPV4;
-  level.src_addr = {96'd0, parse_word32(data, start + 12)};
-  level.dst_addr = {96'd0, parse_word32(data, start + 16)};
-  level.protocol = parse_byte(data, start + 9);
-  level.more = parse_byte(data, start + 6) [5];
-  level.offset = parse_word16(data, start + 6) [12:0];
-  level.ident = {16'd0, parse_word16(data, start + 4)};
-  level.fragment = level.more || (level.offset != 0);
-  level.first = (level.offset == 0);
-  level.payload_len = 16'(total_len - header_len);
   level.has_l4 = !(level.fragment && !level.first);
   level.l4_start = start + header_len;
 endfunction
@@ -167,6 +176,7 @@ function automatic void parse_ipv6(input logic [HDR_WIDTH-1:0] data, input int f
       end
       if (!parse_need(walk, frame_len, position, 8)) return;
       level.fragment = 1'b1;
+      level.version = 8'd6;
       level.offset = parse_word16(data, position + 2) [15:3];
       level.more = parse_byte(data, position + 3) [0];
       level.ident = parse_word32(data, position + 4);
@@ -357,14 +367,29 @@ function automatic cal_parse_t cal_model_parse(
     result.frag.series.src_addr = frag_level.src_addr;
     result.frag.series.dst_addr = frag_level.dst_addr;
     result.frag.series.id = frag_level.ident;
-    if (frag_level.l3_type == L3_IPV4) begin
-      result.frag.series.protocol = frag_level.protocol;
-      result.frag.series.version  = 8'd4;
-    end else begin
-      result.frag.series.version = 8'd6;
-    end
+    result.frag.series.version = frag_level.version;
+    if (frag_level.version == 8'd4) result.frag.series.protocol = frag_level.protocol;
   end
   return result;
+endfunction
+
+// A first fragment with a parser code other than MAC_ERROR still enters its series, so its
+// marking and record are compared. Other fragments with a code leave the table untouched.
+function automatic string parse_compare_coded_first(input cal_parse_t expected,
+                                                    input cal_parse_t observed);
+  bit expected_first;
+  bit observed_first;
+  if (expected.exception == EXC_MAC_ERROR) return "";
+  expected_first = expected.frag.is_fragment && expected.frag.is_first;
+  observed_first = observed.frag.is_fragment && observed.frag.is_first;
+  if (expected_first != observed_first) begin
+    return $sformatf("coded first fragment %0d, observed %0d (fragment %h, observed %h)",
+                     expected_first, observed_first, expected.frag, observed.frag);
+  end
+  if (expected_first && expected.frag != observed.frag) begin
+    return $sformatf("coded first fragment %h, observed %h", expected.frag, observed.frag);
+  end
+  return "";
 endfunction
 
 // Compares two parser outputs on the fields that the specification defines.
@@ -374,7 +399,7 @@ function automatic string parse_compare(input cal_parse_t expected, input cal_pa
   if (expected.exception != observed.exception) begin
     return $sformatf("exception %0d, observed %0d", expected.exception, observed.exception);
   end
-  if (expected.exception != EXC_NONE) return "";
+  if (expected.exception != EXC_NONE) return parse_compare_coded_first(expected, observed);
   if (expected.key != observed.key) begin
     differences = {differences, $sformatf("key %h, observed %h ", expected.key, observed.key)};
   end

@@ -304,6 +304,21 @@ module tb_parser;
     int        code;
   } directed_t;
 
+  // One fragment layout of the key sweep
+  typedef struct {
+    int        tunnel;         // cal_tunnel_e value
+    int        outer_tags;
+    int        outer_options;  // -1 for an outer IPv4 header, else Hop-by-Hop Hdr Ext Len
+    int        tags;           // tags in front of the fragment's IP header
+    int        version;        // 4 or 6
+    int        version_field;  // IPv4 version field as sent
+    int        ihl;
+    int        options;        // IPv6 Destination Options headers before the Fragment header
+    bit        more;
+    int        offset;
+    int        ident;
+  } sweep_t;
+
   // The frame builders are class methods, so that Verilator builds each of them once
   // instead of copying it into every call.
   class cal_parser_frames;
@@ -371,6 +386,97 @@ module tb_parser;
       put_byte(data, start + 8, 8'h08);
       for (int i = 9; i < 16; i++) put_byte(data, start + i, (i == 12) ? 8'h42 : 0);
       return start + 16;
+    endfunction
+
+    // IPv4 header with the given version, IHL, flags and offset; options are NOPs
+    static function int put_ipv4_fragment(ref logic [HDR_WIDTH-1:0] data, input int start,
+                                          input int version, input int ihl,
+                                          input int total_length, input int protocol,
+                                          input int ident, input bit more, input int offset);
+      int header_len;
+      header_len = (ihl >= 5) ? 4 * ihl : 20;
+      put_byte(data, start, (version << 4) | ihl);
+      put_byte(data, start + 1, 0);
+      put_half(data, start + 2, total_length);
+      put_half(data, start + 4, ident);
+      put_half(data, start + 6, (int'(more) << 13) | offset);
+      put_byte(data, start + 8, 64);
+      put_byte(data, start + 9, protocol);
+      put_half(data, start + 10, 0);
+      for (int i = 12; i < 20; i++) put_byte(data, start + i, 8'hA0 + i);
+      for (int i = 20; i < header_len; i++) put_byte(data, start + i, 1);
+      return start + header_len;
+    endfunction
+
+    static function int put_fragment_header(ref logic [HDR_WIDTH-1:0] data, input int start,
+                                            input int next_header, input int ident,
+                                            input bit more, input int offset);
+      put_byte(data, start, next_header);
+      put_byte(data, start + 1, 0);
+      put_half(data, start + 2, (offset << 3) | int'(more));
+      put_half(data, start + 4, ident >> 16);
+      put_half(data, start + 6, ident);
+      return start + 8;
+    endfunction
+
+    // GRE header of NVGRE, returns the inner Ethernet start
+    static function int put_nvgre(ref logic [HDR_WIDTH-1:0] data, input int start);
+      put_half(data, start, 16'h2000);
+      put_half(data, start + 2, 16'h6558);
+      put_half(data, start + 4, 16'h5A5A);
+      put_half(data, start + 6, 16'h5A00);
+      return start + 8;
+    endfunction
+
+    // Frame with one fragment, outer or behind a tunnel. Length fields before the fragment
+    // match the frame length, and the fragment's own lengths describe a 24-byte payload.
+    static function logic [HDR_WIDTH-1:0] fragment_sweep_frame(input sweep_t sweep,
+                                                                input int frame_len,
+                                                                output int fragment_start,
+                                                                output int fragment_end);
+      logic [HDR_WIDTH-1:0] data;
+      int at;
+      int outer_start;
+      int payload_protocol;
+      data = '0;
+      payload_protocol = 17;
+
+      // Outer chain down to the tunnel
+      if (sweep.tunnel != TUNNEL_NONE) begin
+        at = put_ethernet(data, 0, sweep.outer_tags, sweep.outer_options < 0 ? 16'h0800 : 16'h86DD);
+        outer_start = at;
+        if (sweep.outer_options < 0) begin
+          at = put_ipv4(data, at, 4, frame_len - outer_start,
+                        sweep.tunnel == TUNNEL_VXLAN ? 17 : 47);
+        end else begin
+          at = put_ipv6(data, at, frame_len - outer_start - 40, 0);
+          at = put_options(data, at, sweep.tunnel == TUNNEL_VXLAN ? 17 : 47, sweep.outer_options);
+        end
+        at = (sweep.tunnel == TUNNEL_VXLAN) ? put_vxlan(data, at) : put_nvgre(data, at);
+        at = put_ethernet(data, at, sweep.tags, sweep.version == 4 ? 16'h0800 : 16'h86DD);
+      end else begin
+        at = put_ethernet(data, 0, sweep.tags, sweep.version == 4 ? 16'h0800 : 16'h86DD);
+      end
+
+      // Fragment header chain
+      fragment_start = at;
+      if (sweep.version == 4) begin
+        fragment_end = put_ipv4_fragment(data, at, sweep.version_field, sweep.ihl,
+                                         ((sweep.ihl >= 5) ? 4 * sweep.ihl : 20) + 24,
+                                         payload_protocol, sweep.ident, sweep.more, sweep.offset);
+      end else begin
+        at = put_ipv6(data, at, sweep.options * 8 + 8 + 24, sweep.options > 0 ? 60 : 44);
+        for (int header = 0; header < sweep.options; header++) begin
+          at = put_options(data, at, header == sweep.options - 1 ? 44 : 60, 0);
+        end
+        fragment_end = put_fragment_header(data, at, payload_protocol, sweep.ident, sweep.more,
+                                           sweep.offset);
+      end
+      if (sweep.offset == 0) begin
+        put_half(data, fragment_end, 16'h1F90);
+        put_half(data, fragment_end + 2, 16'h0035);
+      end
+      return data;
     endfunction
 
     static function directed_t directed(input string name, input logic [HDR_WIDTH-1:0] data,
@@ -573,6 +679,127 @@ module tb_parser;
     return stimulus;
   endfunction
 
+  // FRAGMENT KEY SWEEP
+  // Every frame length through the fragment's fixed header, options and Fragment header, at the
+  // outer level and behind both tunnels with the inner header moved across byte 128.
+  int sweep_coded_firsts;
+  int sweep_cut_fragments;
+
+  task automatic sweep_send(input sweep_t sweep, input bit inner);
+    stimulus_t stimulus;
+    cal_port_cfg_t port_cfg;
+    cal_parse_t parse;
+    int fragment_start;
+    int fragment_end;
+    int lengths[$];
+    void'(cal_parser_frames::fragment_sweep_frame(sweep, 0, fragment_start, fragment_end));
+    for (int frame_len = fragment_start - 1; frame_len <= fragment_end + 6; frame_len++) begin
+      lengths.push_back(frame_len);
+    end
+    lengths.push_back(200);
+    foreach (lengths[index]) begin
+      stimulus.data = cal_parser_frames::fragment_sweep_frame(sweep, lengths[index],
+                                                              fragment_start, fragment_end);
+      stimulus.frame_len = lengths[index];
+      stimulus.mac_error = 1'b0;
+      stimulus.name = $sformatf(
+          "sweep tunnel %0d outer %0d/%0d tags %0d v%0d field %0d ihl %0d options %0d mf %0d offset %0d at %0d len %0d",
+          sweep.tunnel, sweep.outer_tags, sweep.outer_options, sweep.tags, sweep.version,
+          sweep.version_field, sweep.ihl, sweep.options, sweep.more, sweep.offset,
+          fragment_start, lengths[index]);
+      port_cfg = case_port_cfg($urandom_range(0, CONFIGS - 1));
+      if (inner) port_cfg.profile = PROFILE_INNER;
+      parse = cal_model_parse(stimulus.data, stimulus.frame_len, 1'b0, '0, port_cfg,
+                              16'(CASE_VXLAN_PORT));
+      if (parse.frag.is_fragment && parse.frag.is_first && parse.exception != EXC_NONE) begin
+        sweep_coded_firsts++;
+      end
+      if (!parse.frag.is_fragment && parse.exception != EXC_NONE &&
+          (sweep.version == 6 || sweep.more || sweep.offset != 0)) begin
+        sweep_cut_fragments++;
+      end
+      send(stimulus, port_cfg, 16'(CASE_VXLAN_PORT));
+      if (inner) begin
+        port_cfg = case_port_cfg($urandom_range(0, CONFIGS - 1));
+        send(stimulus, port_cfg, 16'(CASE_VXLAN_PORT));
+      end
+    end
+  endtask
+
+  task automatic fragment_sweep();
+    sweep_t sweep;
+    int ipv4_fields[6][2] = '{'{4, 5}, '{4, 6}, '{4, 15}, '{5, 6}, '{4, 3}, '{6, 5}};
+    int pieces[3][2] = '{'{1, 0}, '{0, 0}, '{1, 9}};
+    sweep_coded_firsts  = 0;
+    sweep_cut_fragments = 0;
+
+    // Outer IPv4 and IPv6
+    sweep.tunnel = TUNNEL_NONE;
+    sweep.outer_tags = 0;
+    sweep.outer_options = -1;
+    for (int tags = 0; tags <= 2; tags++) begin
+      for (int piece = 0; piece < 3; piece++) begin
+        sweep.tags = tags;
+        sweep.more = pieces[piece][0];
+        sweep.offset = pieces[piece][1];
+        sweep.ident = int'($urandom);
+        sweep.version = 4;
+        sweep.options = 0;
+        foreach (ipv4_fields[field]) begin
+          sweep.version_field = ipv4_fields[field][0];
+          sweep.ihl = ipv4_fields[field][1];
+          sweep_send(sweep, 1'b0);
+        end
+        sweep.version = 6;
+        sweep.version_field = 6;
+        sweep.ihl = 0;
+        for (int options = 0; options <= 2; options++) begin
+          sweep.options = options;
+          sweep_send(sweep, 1'b0);
+        end
+      end
+    end
+
+    // Inner IPv4 and IPv6 behind VxLAN and NVGRE, from byte 92 to past byte 128
+    for (int tunnel = TUNNEL_VXLAN; tunnel <= TUNNEL_NVGRE; tunnel++) begin
+      for (int outer_options = -1; outer_options <= 5; outer_options++) begin
+        for (int tags = 0; tags <= 2; tags++) begin
+          sweep.tunnel = tunnel;
+          sweep.outer_options = outer_options;
+          sweep.outer_tags = $urandom_range(0, 2);
+          sweep.tags = tags;
+          sweep.ident = int'($urandom);
+          for (int piece = 0; piece < 3; piece += 2) begin
+            sweep.more = pieces[piece][0];
+            sweep.offset = pieces[piece][1];
+            sweep.version = 4;
+            sweep.options = 0;
+            for (int field = 0; field < 5; field++) begin
+              if (field == 2) continue;
+              sweep.version_field = ipv4_fields[field][0];
+              sweep.ihl = ipv4_fields[field][1];
+              sweep_send(sweep, 1'b1);
+            end
+            sweep.version = 6;
+            sweep.version_field = 6;
+            sweep.ihl = 0;
+            sweep.options = $urandom_range(0, 1);
+            sweep_send(sweep, 1'b1);
+          end
+        end
+      end
+    end
+    drain();
+
+    checks++;
+    if (sweep_coded_firsts == 0 || sweep_cut_fragments == 0) begin
+      error($sformatf("sweep covers %0d coded first fragments and %0d cut ones",
+                      sweep_coded_firsts, sweep_cut_fragments));
+    end
+    $display("MEASURE parser_sweep_coded_firsts %0d", sweep_coded_firsts);
+    $display("MEASURE parser_sweep_cut_fragments %0d", sweep_cut_fragments);
+  endtask
+
   // TEST
   initial begin
     string path;
@@ -607,6 +834,14 @@ module tb_parser;
     repeat (5) @(negedge clk);
     rst_n = 1'b1;
     @(negedge clk);
+
+    if ($test$plusargs("frag_sweep")) begin
+      fragment_sweep();
+      if (errors != 0) $fatal(1, "%0d parser mismatches", errors);
+      $display("MEASURE parser_headers %0d", headers);
+      $display("RESULT PASS checks=%0d", checks);
+      $finish;
+    end
 
     // Every case frame under every profile and RSS set
     foreach (frames[f]) begin
