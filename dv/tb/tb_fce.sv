@@ -649,6 +649,7 @@ module tb_fce;
   `CAL_TESTS(cal_tests_registers, cal_tests_profiles, "tests/cal_test_registers.svh")
   `CAL_TESTS(cal_tests_reset_frag, cal_tests_frag, "tests/cal_test_reset_frag.svh")
   `CAL_TESTS(cal_tests_frag_stress, cal_tests_frag, "tests/cal_test_frag_stress.svh")
+  `CAL_TESTS(cal_tests_frag_key_cut, cal_tests_frag_rules, "tests/cal_test_frag_key_cut.svh")
 
   initial begin
     int seed;
@@ -731,6 +732,7 @@ module tb_fce;
       "frag_update_churn": `CAL_RUN(cal_tests_frag_stress, test_frag_update_churn)
       "frag_timeout_change": `CAL_RUN(cal_tests_frag_stress, test_frag_timeout_change)
       "frag_key_bytes": `CAL_RUN(cal_tests_frag_stress, test_frag_key_bytes)
+      "frag_key_cut": `CAL_RUN(cal_tests_frag_key_cut, test_frag_key_cut)
       default: $fatal(1, "unknown test %s", test_name);
     endcase
     finish_test();
