@@ -247,4 +247,7 @@ task automatic test_frag_key_cut();
     frag_rules_round_end();
   end
   frag_finish("frag_key_cut");
+  check(model.frag.timeouts_seen == 44, $sformatf(
+        "%0d fragments timed out, 44 parked behind unmarked first fragments",
+        model.frag.timeouts_seen));
 endtask
