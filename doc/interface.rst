@@ -108,7 +108,9 @@ Transfers
 
 A header is accepted in the cycle in which ``hdr_valid`` and ``hdr_ready`` are both high, and a result is transferred in the cycle in which ``res_valid`` and ``res_ready`` are both high. Once ``hdr_valid`` is high the sender must hold it and every ``hdr_*`` field stable until acceptance. Once ``res_valid`` is high the engine holds it and every ``res_*`` field stable until the transfer. Neither ``hdr_ready`` nor ``res_valid`` depends on the other side's signal in the same cycle.
 
-``hdr_ready`` is high when the init sweep has finished, ``CTRL.enable`` is set, and the pipeline is not held. All three come from flops, so ``hdr_ready`` never depends on ``hdr_valid``.
+``hdr_ready`` is high when the init sweep has finished, ``CTRL.enable`` is set, and the pipeline is not held. All three come from flops, so ``hdr_ready`` never depends on ``hdr_valid``. Only accepted headers in flight hold the pipeline, so with none in flight ``hdr_ready`` is high whenever the init sweep has finished and ``CTRL.enable`` is set.
+
+A handle must not be offered again before its result has been transferred.
 
 Every accepted header produces exactly one result. With all-hit traffic and ``res_ready`` held high, the engine accepts a header in every cycle, and a hit shows ``res_valid`` at most 12 cycles after its acceptance cycle (latency is the cycle of ``res_valid`` minus the cycle of acceptance).
 
@@ -201,6 +203,8 @@ Fragments
 ~~~~~~~~~
 
 An IPv4 header is a fragment when MF is set or the fragment offset is nonzero. An IPv6 header is a fragment when the chain holds a Fragment header, whatever its offset and M flag. A fragment is first when its offset is zero, and non-first otherwise. A non-first fragment has no L4 parse, so its ports are zero and no exception can come from its L4 header.
+
+A fragment is marked only when its series key can be read, that is when the 20 fixed bytes of an IPv4 header, or the IPv6 fixed header and the whole Fragment header, lie below ``hdr_frame_len`` and below index 128. Cut IPv4 options or later headers do not prevent it, and neither does a bad version or IHL of an IPv4 header.
 
 The parser marks a fragment of the outer IP header for every profile. When the outer IP header is not a fragment, the port's key profile is ``PROFILE_INNER``, and the inner IP header of a tunnel is a fragment, the parser marks the inner fragment instead. For every marked fragment it records:
 
@@ -401,7 +405,7 @@ RSS
 Each port has an RSS field set of five bits: ipv4, ipv6, tcp_4tuple, udp_4tuple and inner. The hashed level is the inner one when the inner bit is set and a tunnel was recognized, and the outer one otherwise.
 
 * When the L3 type at that level is IPv4 and the ipv4 bit is set, or IPv6 and the ipv6 bit is set, the hash input is the 2-tuple.
-* It is the 4-tuple instead when the protocol at that level is TCP with tcp_4tuple set, or UDP with udp_4tuple set, and the packet is not a fragment. Any fragment, first ones included, uses the 2-tuple. A packet counts as a fragment here when its outer IP header is one, or when the hashed level is inner and the inner IP header is one.
+* It is the 4-tuple instead when the protocol at that level is TCP with tcp_4tuple set, or UDP with udp_4tuple set, and the packet is not a fragment. Any fragment, first ones included, uses the 2-tuple. The 4-tuple also needs the ipv4 or ipv6 bit of its level, so with that bit clear the packet has no input. A packet counts as a fragment here when its outer IP header is one, or when the hashed level is inner and the inner IP header is one.
 * Otherwise there is no input and the hash is zero.
 
 The input bytes are the source address, the destination address (4 bytes each for IPv4, 16 for IPv6), then for a 4-tuple the source port and the destination port, all in network byte order. The input is 8, 12, 32 or 36 bytes long.
@@ -474,14 +478,14 @@ Results
 
 The last three rows are described under Fragment Table.
 
-A result with a nonzero exception code never carries a rule's action, and its header is never cached. The action of a hit or miss is read from the action RAM once, when the header's rule is known, so a later rule that reuses the index cannot change it. A write to ``DEFAULT_ACTION`` or ``EXCEPTION_ACTION`` applies to every header accepted after the write completes. For headers in flight at that time it may or may not apply, so tests change these registers only while the engine is empty.
+A result with a nonzero exception code never carries a rule's action, and its header is never cached. The action of a hit or miss is read from the action RAM once, when the header's rule is known, so a later rule that reuses the index cannot change it. A write to ``DEFAULT_ACTION`` or ``EXCEPTION_ACTION`` applies to every header accepted after the write completes. For headers in flight at that time it may or may not apply, so a test that writes them under traffic accepts either value for those headers.
 
 Result Order
 ------------
 
 Results of headers with equal keys and no exception leave in acceptance order. Order between different keys is free. Exception results are free relative to every other result.
 
-Non-first fragments are the exception to this rule. A series' non-first fragments leave in their acceptance order, whether they leave at D or from the park pool. Their order relative to the series' first fragment, and to other headers, is free.
+Non-first fragments are the exception to this rule. A series' non-first fragments leave in their acceptance order, whether they leave at D or from the park pool. Their order relative to the series' first fragment, and to other headers, is free. A fragment refused with a code from 6 to 9 is not one of its series' fragments, and its order is free.
 
 Three sources feed the result port register, at most one per cycle, in this order of priority:
 
@@ -564,7 +568,7 @@ A mask command that succeeds takes effect when its write completes. It does not 
 Update point
 ~~~~~~~~~~~~
 
-The update point U of an insert or delete is the cycle in which its ``RULE_CMD`` write completes without ``pslverr``. Headers accepted in cycle U or earlier are classified under the old rule set, and headers accepted after U under the new one, wherever they are in the engine and however long their search takes. From U until the update commits, ``STATUS.update_busy`` and ``RULE_STATUS.busy`` are high, and every further command completes with ``BUSY``. One command is in flight at a time, and a command counts as in flight from its ``RULE_CMD`` write until commit. ``UPDATE_CYCLES`` reads the number of cycles from U to the commit of the last committed update. Under 64-byte line-rate traffic an update must commit within 3,000 cycles.
+The update point U of an insert or delete is the cycle in which its ``RULE_CMD`` write completes without ``pslverr``. Headers accepted in cycle U or earlier are classified under the old rule set, and headers accepted after U under the new one, wherever they are in the engine and however long their search takes. From U until the update commits, ``STATUS.update_busy`` and ``RULE_STATUS.busy`` are high, and every further command completes with ``BUSY``. One command is in flight at a time, and a command counts as in flight from its ``RULE_CMD`` write until commit. ``UPDATE_CYCLES`` is the number of cycles after U in which ``RULE_STATUS.busy`` was high, for the last committed update. Under 64-byte line-rate traffic an update must commit within 3,000 cycles.
 
 Flow Cache Replacement
 ----------------------
@@ -594,7 +598,7 @@ The table holds 256 series in 64 sets of 4 ways, indexed by the fragment set has
 * A fragment that gets one of these codes changes nothing in the series.
 * The first fragment is classified through the cache like any packet, and its result (action and queue, or exception code) is written back to its series when known.
 * A non-first fragment whose series has a known result and no parked fragments leaves with that result. Otherwise it is parked, or gets ``FRAG_PARK_FULL`` when all 64 slots are in use. Parked fragments leave in acceptance order once the result is known. A series keeps its parked fragments in order after its result is known, so later fragments queue behind them.
-* A series is freed when its ranges cover the whole datagram, its result is known and its parked list is empty.
+* A series is freed when its ranges cover the whole datagram, its result is known and its parked list is empty. It is freed in the cycle in which the last of these comes to hold: at D of the fragment that completes it, when the table takes the write-back, or when its last parked fragment leaves the park pool.
 
 We say that the table bypasses a header when it gives the header's result itself. It bypasses every non-first fragment without a parser exception, and a first fragment without a parser exception that gets a fragment table code. A bypassed header does not look up the cache. It installs and touches no way, takes no miss tracker entry and counts in none of ``HIT``, ``MISS``, ``MERGE`` and ``EVICT``. It leaves at D with a fragment table code or the series result, or it is parked. Every other header, first fragments included, looks up the cache as described under Flow Cache Replacement.
 
@@ -612,7 +616,7 @@ When a series is freed while its entry is reserved, by the sweep or by a lookup 
 Timeouts
 ~~~~~~~~
 
-Series age in ticks of ``FRAG_PRESCALE`` + 1 cycles. The age of a series is the number of ticks since the cycle in which it was allocated at D, and the series is expired from the first cycle in which its age exceeds ``FRAG_TIMEOUT``. That cycle lies between ``FRAG_TIMEOUT`` * (``FRAG_PRESCALE`` + 1) + 1 and (``FRAG_TIMEOUT`` + 1) * (``FRAG_PRESCALE`` + 1) cycles after the allocation. An expired series is not live. A lookup at D frees every expired series of its set, its own or another key's, and a way freed so can take the lookup's new series in the same cycle unless it is reserved. Otherwise a background sweep frees it, at the latest 1,538 cycles after the cycle in which it became expired, because the sweep visits every set that holds a live series at least once in every 1,536 cycles (64 sets of at most 24 cycles each). Each parked fragment of a freed series leaves with ``FRAG_TIMEOUT``, ``EXCEPTION_ACTION`` and queue 0.
+Series age in ticks of ``FRAG_PRESCALE`` + 1 cycles. The age of a series is the number of ticks since the cycle in which it was allocated at D, and the series is expired from the first cycle in which its age exceeds ``FRAG_TIMEOUT``. That cycle lies between ``FRAG_TIMEOUT`` * (``FRAG_PRESCALE`` + 1) + 1 and (``FRAG_TIMEOUT`` + 1) * (``FRAG_PRESCALE`` + 1) cycles after the allocation. An expired series is not live. A lookup at D frees every expired series of its set, its own or another key's, and a way freed so can take the lookup's new series in the same cycle unless it is reserved. Otherwise a background sweep frees it, at the latest 1,538 cycles after the cycle in which it became expired, because the sweep visits every set that holds a live series at least once in every 1,536 cycles (64 sets of at most 24 cycles each). Each parked fragment of a freed series leaves with ``FRAG_TIMEOUT``, ``EXCEPTION_ACTION`` and queue 0. It is offered on ``res_valid`` at the latest 4 cycles after the cycle of the free (the lookup's D cycle, or the cycle in which the sweep frees the series), plus one cycle for every parked fragment offered before it from then on, plus one cycle for every cycle in between in which ``res_ready`` is low or the miss tracker offers a released result to the port.
 
 A write to ``FRAG_TIMEOUT`` or ``FRAG_PRESCALE`` applies to every series allocated after it completes. A series that is live when the write completes may age by the old values or by the new ones, so it expires at a cycle between the bounds that the two give. A series that had reached the old timeout and was not yet freed may still be freed after a write that raises either value, or may stay live, and the outcome is free. Software that needs exact timeouts writes these registers while no series is live.
 
@@ -727,7 +731,7 @@ A write completes in its first access-phase cycle, except a ``RULE_CMD`` write. 
      - 0
    * - 0x244
      - ``UPDATE_CYCLES``
-     - [31:0] cycles from U to commit of the last committed update
+     - [31:0] cycles after U with ``RULE_STATUS.busy`` high, last committed update
      - RO
      - 0
    * - 0x400 + 8c
@@ -807,7 +811,7 @@ With no update in flight, ``HIT``, ``MISS``, ``EVICT`` and, once the engine is e
 Reset
 -----
 
-``rst_n`` asserts asynchronously, and its deassertion is synchronized inside the engine. The fragment table shares the engine reset, so its series, parked fragments and queued write-backs are cleared in the same cycle as the cache and the miss tracker. While ``rst_n`` is low, and until the synchronized reset ends, ``hdr_ready``, ``pready`` and ``res_valid`` are low, so no port accepts or offers a transfer. A header or an APB access offered during that time waits. The APB master must keep such an access on the bus, because the engine takes its access phase from the bus signals of the cycle before.
+``rst_n`` asserts asynchronously, and its deassertion is synchronized inside the engine. The fragment table shares the engine reset, so its series, parked fragments and queued write-backs are cleared in the same cycle as the cache and the miss tracker. The synchronized reset ends with the second rising edge of ``clk`` after ``rst_n`` rises, and no counter counts an event before then. While ``rst_n`` is low, and until the synchronized reset ends, ``hdr_ready``, ``pready`` and ``res_valid`` are low, so no port accepts or offers a transfer. A header or an APB access offered during that time waits. The APB master must keep such an access on the bus, because the engine takes its access phase from the bus signals of the cycle before.
 
 Reset clears the cache and fragment table state, the RSS copies, the cache hash key and every register to their reset values. The rule store and action RAM are cleared by an init sweep of at most 4,096 cycles that starts when reset ends. Until the sweep ends, ``hdr_ready`` stays low and rule commands complete with ``BUSY``, while every other register access works from the first cycle after reset. The engine leaves reset disabled, and software sets ``CTRL.enable`` after configuring it. A reset in mid-traffic drops every header in flight without a result, parked fragments included.
 
