@@ -133,6 +133,7 @@ module tb_fce;
   cal_model_expect_t handle_expect       [NumHandles];
   longint            handle_cycle        [NumHandles];
   longint            handle_sequence     [NumHandles];
+  logic [ACTION_WIDTH-1:0] handle_late_actions[NumHandles][$];  // written while in flight
   longint            flow_order          [string]     [$];
   longint            sequence_number;
 
@@ -150,6 +151,9 @@ module tb_fce;
   longint            update_cycles_max;
   longint            update_count;
   longint            update_point;
+  longint            default_write_cycle;
+  longint            exception_write_cycle;
+  longint            late_actions_seen;
 
   // REPORTING
   function automatic void fail(input string message);
@@ -184,6 +188,7 @@ module tb_fce;
     handle_expect[hdr_handle] = expected;
     handle_cycle[hdr_handle] = cycle;
     handle_sequence[hdr_handle] = sequence_number;
+    handle_late_actions[hdr_handle].delete();
     if (expected.exception == EXC_NONE && !expected.frag_wait)
       flow_order[expected.flow].push_back(sequence_number);
     sequence_number++;
@@ -200,6 +205,19 @@ module tb_fce;
     end
     expected = handle_expect[res_handle];
     latency  = res_first_cycle - handle_cycle[res_handle];
+    if (!expected.frag_wait && res_action != expected.action &&
+        late_action_allowed(res_handle, res_action)) begin
+      expected.action = res_action;
+      late_actions_seen++;
+      // A first fragment hands on the action it leaves with, so its series takes the new value.
+      if (expected.exception == EXC_NONE && model.frag.firsts.exists(int'(res_handle))) begin
+        model.frag.write_back(int'(res_handle), '{
+                              action: res_action,
+                              queue: expected.queue,
+                              exception: expected.exception
+                              });
+      end
+    end
     frag_message = model.frag_result(res_handle, res_exception, res_action, res_rss_queue);
     // Messages are formatted only on a mismatch, to keep the monitor fast.
     if (expected.frag_wait) begin
@@ -251,6 +269,32 @@ module tb_fce;
     last_progress_cycle = cycle;
   endfunction
 
+  function automatic bit late_action_allowed(input logic [HANDLE_WIDTH-1:0] handle,
+                                             input logic [ACTION_WIDTH-1:0] action);
+    foreach (handle_late_actions[handle][position]) begin
+      if (handle_late_actions[handle][position] == action) return 1'b1;
+    end
+    return 1'b0;
+  endfunction
+
+  // A header in flight when DEFAULT_ACTION or EXCEPTION_ACTION is written may leave with
+  // either value, so the written value joins the actions its result may carry.
+  function automatic void on_action_write(input bit exception_register,
+                                          input logic [ACTION_WIDTH-1:0] value);
+    if (exception_register) exception_write_cycle = cycle;
+    else default_write_cycle = cycle;
+    for (int handle = 0; handle < NumHandles; handle++) begin
+      cal_model_expect_t expected;
+      if (!handle_open[handle]) continue;
+      expected = handle_expect[handle];
+      if (expected.frag_wait) continue;
+      if (exception_register ? expected.exception != EXC_NONE :
+          (expected.exception == EXC_NONE && expected.rule.no_match)) begin
+        handle_late_actions[handle].push_back(value);
+      end
+    end
+  endfunction
+
   function automatic void on_apb();
     logic  [31:0] value;
     logic  [31:0] mask;
@@ -269,6 +313,8 @@ module tb_fce;
       message = model.write(paddr, pwdata, pstrb, pslverr);
       check(message == "", message);
       if (paddr == REG_RULE_CMD && !pslverr) update_point = cycle;
+      if ((paddr == REG_DEFAULT_ACTION || paddr == REG_EXCEPTION_ACTION) && !pslverr)
+        on_action_write(paddr == REG_EXCEPTION_ACTION, pwdata[ACTION_WIDTH-1:0]);
       if (paddr == REG_CTRL && pwdata[1] && pstrb == 4'b1111) stall_cycles = 0;
     end else begin
       model.read_expect(paddr, value, mask, error);
@@ -649,6 +695,10 @@ module tb_fce;
   `CAL_TESTS(cal_tests_registers, cal_tests_profiles, "tests/cal_test_registers.svh")
   `CAL_TESTS(cal_tests_reset_frag, cal_tests_frag, "tests/cal_test_reset_frag.svh")
   `CAL_TESTS(cal_tests_frag_stress, cal_tests_frag, "tests/cal_test_frag_stress.svh")
+  `CAL_TESTS(cal_tests_action_merge, cal_tests_common, "tests/cal_test_action_merge.svh")
+  `CAL_TESTS(cal_tests_action_delete, cal_tests_action_merge, "tests/cal_test_action_delete.svh")
+  `CAL_TESTS(cal_tests_action_exception, cal_tests_action_merge,
+             "tests/cal_test_action_exception.svh")
 
   initial begin
     int seed;
@@ -665,6 +715,9 @@ module tb_fce;
     latency_max = 0;
     update_cycles_max = 0;
     update_count = 0;
+    default_write_cycle = -1;
+    exception_write_cycle = -1;
+    late_actions_seen = 0;
     res_waiting_q = 1'b0;
     apb_waits = 0;
     apb_errors_seen = 0;
@@ -731,6 +784,9 @@ module tb_fce;
       "frag_update_churn": `CAL_RUN(cal_tests_frag_stress, test_frag_update_churn)
       "frag_timeout_change": `CAL_RUN(cal_tests_frag_stress, test_frag_timeout_change)
       "frag_key_bytes": `CAL_RUN(cal_tests_frag_stress, test_frag_key_bytes)
+      "action_merge": `CAL_RUN(cal_tests_action_merge, test_action_merge)
+      "action_delete": `CAL_RUN(cal_tests_action_delete, test_action_delete)
+      "action_exception": `CAL_RUN(cal_tests_action_exception, test_action_exception)
       default: $fatal(1, "unknown test %s", test_name);
     endcase
     finish_test();
