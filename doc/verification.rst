@@ -71,7 +71,7 @@ The specification leaves some fragment outcomes to timing. For those the model k
 
 A lookup inside a timeout window, a set that may or may not be full and a park pool that may or may not be full are reported as errors, because the tests are built to avoid them. The tests pick fragment IDs so that a set never holds more than two series or reservations they did not intend, keep fewer than 56 fragments waiting, and keep every arrival of a series well inside its lifetime or well after it. The pieces that a test cuts can be empty or shorter than the minimum frame. Such a frame is padded, and the test sets its IP length back to the piece. An overlapping piece that ``frag_series`` makes up lies 8 bytes into a piece of 16 bytes or more, so it never spans an empty range alone. Empty ranges inside and at the edges of recorded ranges have their own directed test, ``frag_empty_ranges``.
 
-The parser part of the model follows the cut-header and precedence rules of the specification. A header whose length field lies at byte 128 or above is taken at its minimum length, and a field check is made only when every byte it reads lies below byte 128. The model is checked against the parser case file by the ``parser_model`` test, which needs no RTL.
+The parser part of the model follows the cut-header and precedence rules of the specification. A header whose length field lies at byte 128 or above is taken at its minimum length, and a field check is made only when every byte it reads lies below byte 128. The model is checked against the parser case file by the ``parser_model`` test, which needs no RTL. The model marks a fragment only when its series key can be read, as the specification states, and the parser comparison of ``tb_parser`` also compares the marking and the fragment record of a first fragment with a parser code other than ``MAC_ERROR``, because the fragment table enters such a header into its series. ``parser_unit_frag_sweep`` (``tb_parser +frag_sweep``) cuts every frame length through the IPv4 fixed header and options and the IPv6 Fragment header, at the outer level and behind VxLAN and NVGRE with the inner header moved past byte 128, bad versions and IHL 3 included.
 
 Counters
 ~~~~~~~~
@@ -101,6 +101,7 @@ Scoreboard
 * Per-flow order. Every header without an exception is queued under its key, and its result must be the oldest open one of that key. Non-first fragments that take their series' result are outside this rule.
 * Series order. A fragment that leaves with its series' result must be the oldest open fragment of that series.
 * Every field of every result equals the model's, or for a fragment that waits on its series lies in the allowed set above. ``FRAG_TIMEOUT`` counts at the transfer, like ``RESULT``, so its reads are predicted exactly.
+* ``DEFAULT_ACTION`` and ``EXCEPTION_ACTION`` writes may complete under traffic. The model takes both registers at a header's acceptance, and a completed write adds its value to the allowed actions of every header still open in that cycle (no-match hits and misses for ``DEFAULT_ACTION``, exception results for ``EXCEPTION_ACTION``). A header accepted after the write has the model's value alone.
 * Register reads equal the model wherever the value is predictable (status bits and the cache counters are checked by the tests).
 * Every write completes in its first access cycle, except ``RULE_CMD`` writes (at most 32 wait cycles), and every read completes in its second. The first cycles after reset are exempt.
 * A watchdog ends a test with ``$fatal`` after 20,000 cycles without progress while headers are open.
@@ -559,6 +560,18 @@ Every test runs ``tb_fce`` with a fixed seed from ``dv/tests.list``, from random
    * - ``frag_key_bytes``
      - Two rounds over the 38 bytes of the series key. For each byte a second datagram differs from the first in that byte alone (IPv6 for the high address and ID bytes, IPv4 or IPv6 for the low ones, IPv4 for the protocol) and is drawn so that both series fall in one set, with its own ports so that its first fragment matches its own exact rule. The version byte pairs an IPv4 series with protocol 0 and an IPv6 series of the same addresses and ID, which lie in different sets unless the hash puts them together. Both datagrams use the same pieces, their middle pieces park first, then both first fragments come, then both last pieces, at 70% ``res_ready``. In IPv6 pairs one parked piece carries another next header, which is not part of the key. Every piece must get its own series' result and nothing may time out.
      - ``frag_key_pairs``
+   * - ``frag_key_cut_seed1``, ``2``
+     - First fragments whose series key cannot be read, each followed by a later piece that would expose a recorded series: outer IPv4 cut inside its fixed 20 bytes, outer IPv6 cut inside the Fragment header at every frame length from 55 to 61, inner IPv4 cut inside its fixed bytes under VxLAN and NVGRE on a ``PROFILE_INNER`` port, and inner keys that run past byte 127 (an inner IPv6 Fragment header at byte 124, an inner IPv4 header at byte 112), with pieces of the zero key and a first fragment in a set that already holds three series. First fragments whose options are cut, or whose version or IHL is bad, with readable fixed bytes, are marked and enter their series. The model's parse of each probe is checked for the intended code and marking before it is sent. Every later piece of an unmarked first fragment must leave with ``FRAG_TIMEOUT``, 44 in all.
+     - 
+   * - ``action_merge``
+     - Twelve mask groups with one rule each that no frame matches, so every search runs long. A new no-match flow is offered in every cycle with 64-byte frames, and a ``DEFAULT_ACTION`` write completes at a random cycle W from 60 to 400, with the flow kept up for 100 to 600 cycles more. Six rounds, every third with ``res_ready`` high 60% of cycles. Every header accepted after W must carry the new value, and a header in flight at W may carry either.
+     - headers after W, in-flight headers with the new value, per round
+   * - ``action_delete``
+     - A flow hits on its own rule R, R is deleted while the flow is offered in 2 of every 3 cycles, and ``DEFAULT_ACTION`` is written 2 to 100 cycles after U. Headers accepted up to U carry R's action, those between U and the write the old or the new value, and those after the write the new one. Six rounds, odd ones with ``res_ready`` high 70% of cycles.
+     - W - U, update cycles, headers per period
+   * - ``action_exception``
+     - MAC error, truncated and bad-version frames mixed into a cached flow at one header per cycle, with ``EXCEPTION_ACTION`` written under traffic. Four rounds, odd ones with ``res_ready`` high 70% of cycles.
+     - exception results after the write, in-flight ones with the new value
 
 The four tests above from ``register_map`` to ``reset_frag`` were added after the release run of Status below. They were run alone with ``make test TESTS='^fce_(register_map|enable_gate|rss_commit_traffic|reset_frag)$'``. ``register_map``, ``rss_commit_traffic`` and ``reset_frag`` passed (6,764, 54,720 and 55,352 checks). In ``rss_commit_traffic`` 34 of the 40 commits completed in a cycle with an acceptance and 74 shadow writes were refused, and in ``reset_frag`` 49 fragments were waiting on their series when the six resets fell. ``enable_gate`` first failed. ``STALL`` read 5 below the model in every round while the header waited, and equal to it after the final drain. The read check of each low word at its completion had passed, and the difference came from the testbench, whose counter check compared the 64-bit value read with the model's count after the high-word read, while a waiting header kept counting. The check now takes the model's count at each low-word read, and ``make test`` of the eight counter, register and reset tests (``fce_enable_gate``, ``fce_register_map``, ``fce_reset``, ``fce_profiles`` and the four ``fce_counters`` tests) passed with it. In the passing run a header was accepted in the cycle of the clear in 10 rounds, a result was held in 4 and a cache key write was refused in 4.
 
