@@ -409,3 +409,6 @@ Each line is a missed target, a failing test, an unbuilt feature or a known weak
 - The fragment part of the reference model takes ``EXCEPTION_ACTION`` for the non-first fragments of an exception series from the first fragment's acceptance, and checks a parked fragment that leaves with ``FRAG_TIMEOUT`` against the register value at its transfer, while the specification applies a write to every header accepted after it. A test that writes ``EXCEPTION_ACTION`` while fragments wait on their series could therefore fail on a correct design. No test does, and ``fce_action_exception`` writes it only around unfragmented traffic.
 - The scoreboard does not accept a changed ``DEFAULT_ACTION`` or ``EXCEPTION_ACTION`` value for a result transferred in the cycle in which the write completes, which the specification would allow for a header in flight. The result port register is loaded before that cycle, so the engine cannot offer it.
 - The tests check the offer of timed-out parked fragments only against a margin of 256 cycles after the latest cycle in which their series must be freed, not against the tighter bound that ``doc/interface.rst`` gives from the cycle of the free, which is not visible at the ports for a free by the sweep.
+- No test writes ``EXCEPTION_ACTION`` while fragments are parked, time out or take an exception series' code, so those paths of the fragment table follow the write rule by reading of the RTL only.
+- ``tb_tracker`` never changes ``DEFAULT_ACTION``, so the miss tracker's read of the register at release is checked only at the top level (``fce_action_merge``, ``fce_action_delete``) and by the assertion ``tracker_no_match_takes_register``.
+- The parser assertion ``fragment_key_readable`` fails only on a marked fragment whose key cannot be read. That a readable fragment is marked is checked against the model by ``parser_unit_frag_sweep`` alone.
