@@ -185,30 +185,30 @@ Every figure below names the target that measured it. The test, formal and mutan
 | Functional cover points, same run | every point hit or listed | 110 of 111 hit, ``frag_wb_known_cover`` not hit (no stimulus reaches it by the specification, not proved) | ``make coverage`` |
 | Coherence models | no error | both pass (3.76 million and 1.21 million states) | ``make model`` |
 
-``make synth`` was run on the RTL of this tree, with the block splits of the parser, the park bank, the flow cache and the rule search, the registered configuration of the fragment table and the registered update reads of the rule search, and meets both targets. Setup is timed with OpenSTA at the slow corner before placement, on data pins only, with the port budgets of ``syn/constraint.sdc``. The run took 71 minutes on the shared host.
+``make synth`` was run on the RTL of this tree and meets both targets. Setup is timed with OpenSTA at the slow corner before placement, on data pins only, with the port budgets of ``syn/constraint.sdc``. The run took 22 minutes, of which Yosys took 20 with 1.2 GB at its peak, on the shared host at a load average of 5 to 11 on 8 cores, beside two layouts.
 
 | Figure | Target | Result | Measured by |
 |---|---|---|---|
-| Flip-flops outside SRAM macros | 40,000 or less | 38,300 | ``make synth`` |
+| Flip-flops outside SRAM macros | 40,000 or less | 38,310 | ``make synth`` |
 | Worst setup slack at 384 MHz, slow corner, after synthesis, data pins only | 0 ps or more | +345.2 ps, no failing endpoint | ``make synth`` |
-| Cells and SRAM macros | none | 327,845 cells, 124 macros, no latch | ``make synth`` |
+| Cells and SRAM macros | none | 327,126 cells, 124 macros, no latch | ``make synth`` |
 
 Per unit, from the same ``make synth`` run (worst setup slack of the paths that end in the unit):
 
 | Unit | Cells | Flip-flops | Macros | Worst setup slack |
 |---|---|---|---|---|
-| ``cal_parser`` | 50,731 | 9,194 | 0 | +1,322.6 ps |
+| ``cal_parser`` | 50,354 | 9,188 | 0 | +1,323.7 ps |
 | ``cal_hash`` | 34,148 | 2,862 | 0 | +1,132.1 ps |
 | ``cal_flow_cache`` | 80,768 | 8,505 | 32 | +883.1 ps |
 | ``cal_frag_table`` | 53,126 | 5,182 | 36 | +345.2 ps |
-| ``cal_miss_tracker`` | 30,421 | 5,011 | 0 | +619.6 ps |
-| ``cal_rule_search`` | 42,168 | 4,476 | 56 | +832.7 ps |
-| ``cal_update_ctrl`` | 22,487 | 1,125 | 0 | +702.6 ps |
+| ``cal_miss_tracker`` | 30,151 | 5,027 | 0 | +608.1 ps |
+| ``cal_rule_search`` | 42,096 | 4,476 | 56 | +848.1 ps |
+| ``cal_update_ctrl`` | 22,487 | 1,125 | 0 | +711.3 ps |
 | ``cal_result_arb`` | 1,545 | 252 | 0 | +1,466.8 ps |
-| ``cal_regs`` | 12,424 | 1,691 | 0 | +617.1 ps |
+| ``cal_regs`` | 12,424 | 1,691 | 0 | +615.8 ps |
 | top level (ports, reset synchronizer) | 27 | 2 | 0 | +662.3 ps |
 
-The worst path of the engine runs from a state register file macro of the fragment table to its head state register at D, at +345.2 ps, against +429.7 ps in the run before the fragment table changes of this tree. Paths from that macro's read register also end the worst paths into the miss tracker, the rule search, the update controller and ``cal_regs``. Only a layout of the engine will show the wiring on them.
+The worst path of the engine, at +345.2 ps, starts at the read row register of the state register file of the fragment table, passes through the flow cache's logic at D and ends at the table's head state register. The same register starts the worst paths into the miss tracker, the rule search, the update controller and ``cal_regs``, and a state macro of the fragment table starts the one into the flow cache, which ends at a way state flop of a cache state bank. Only a layout of the engine will show the wiring on them. No path runs from an input port to an output port.
 
 Gate-level results
 ------------------
