@@ -223,25 +223,25 @@ Gate-level results
 Layout results
 --------------
 
-Six layouts made with the unit grid of ``syn/pdn_unit.tcl``, or the block grid, sign off: the units ``cal_result_arb``, ``cal_miss_tracker`` and ``cal_regs`` and the blocks ``cal_cache_state_bank`` of ``cal_flow_cache``, ``cal_frag_park_bank`` of ``cal_frag_table`` and ``cal_parser_walk`` of ``cal_parser``. The figures come from ``syn/pnr_report.py`` at the end of each run. ``cal_result_arb`` was laid out by ``python3 syn/pnr.py --cores 2 --work build/pnr cal_result_arb`` (the command of ``make pnr PNR_DESIGNS=cal_result_arb NUM_CORES=2``), in 12 minutes of flow steps. ``cal_miss_tracker`` was laid out by ``make pnr PNR_DESIGNS="cal_miss_tracker cal_regs" NUM_CORES=3``, which we stopped once the miss tracker had signed off, because the RTL of ``cal_regs`` had changed meanwhile. ``cal_regs`` was then laid out by ``make pnr PNR_DESIGNS=cal_regs NUM_CORES=3``. Its reset values of the configuration have since moved into ``cal_pkg`` (``CFG_RESET``) with the same values, a change of source text that leaves its logic as it was. Each block was laid out by the block step of ``make pnr PNR_DESIGNS=<unit> NUM_CORES=3``: the cache bank as the first step of ``make pnr PNR_DESIGNS=cal_flow_cache NUM_CORES=3``, stopped before the unit step, and the park bank and the walk block through ``lay_out`` of ``syn/pnr.py`` alone with ``PNR_BLOCK=1`` and ``NUM_CORES=3``, the steps that ``make pnr PNR_DESIGNS=cal_frag_table`` and ``make pnr PNR_DESIGNS=cal_parser`` run first.
+Six layouts made with the unit grid of ``syn/pdn_unit.tcl``, or the block grid, sign off: the units ``cal_result_arb``, ``cal_miss_tracker`` and ``cal_regs`` and the blocks ``cal_cache_state_bank`` of ``cal_flow_cache``, ``cal_frag_park_bank`` of ``cal_frag_table`` and ``cal_parser_walk`` of ``cal_parser``. The figures come from ``syn/pnr_report.py`` at the end of each run. ``cal_result_arb`` was laid out by ``python3 syn/pnr.py --cores 2 --work build/pnr cal_result_arb`` (the command of ``make pnr PNR_DESIGNS=cal_result_arb NUM_CORES=2``), in 12 minutes of flow steps. ``cal_miss_tracker`` was laid out by ``make pnr PNR_DESIGNS="cal_miss_tracker cal_regs" NUM_CORES=3``, which we stopped once the miss tracker had signed off, because the RTL of ``cal_regs`` had changed meanwhile. ``cal_regs`` was then laid out by ``make pnr PNR_DESIGNS=cal_regs NUM_CORES=3``. Its reset values of the configuration have since moved into ``cal_pkg`` (``CFG_RESET``) with the same values, a change of source text that leaves its logic as it was. Each block was laid out by the block step of ``make pnr PNR_DESIGNS=<unit>``. The cache bank was the first step of ``make pnr PNR_DESIGNS=cal_flow_cache NUM_CORES=3``, stopped before the unit step. The park bank and the walk block went through ``lay_out`` of ``syn/pnr.py`` alone with ``PNR_BLOCK=1``, the park bank with ``NUM_CORES=3`` and the walk block with ``NUM_CORES=2``. These are the steps that ``make pnr PNR_DESIGNS=cal_frag_table`` and ``make pnr PNR_DESIGNS=cal_parser`` run first.
 
 | Figure | Target | ``cal_result_arb`` | ``cal_miss_tracker`` | ``cal_regs`` | ``cal_cache_state_bank`` | ``cal_frag_park_bank`` | ``cal_parser_walk`` |
 |---|---|---|---|---|---|---|---|
-| Cells after synthesis | none | 1,632 | 30,810 | 12,521 | 23,337 | 10,490 | 7,580 |
-| Cell area, utilization | none | 237.5 um2, 43.6% | 4,290 um2, 41% | 1,784 um2, 44% | 2,966 um2, 41% | 1,318 um2, 40% | 953 um2, 42% |
-| Setup worst slack, WC and BC | 0 ps or more | +502.0 ps and +806.0 ps | +967.9 ps and +1,395.4 ps | +701.0 ps and +881.6 ps | +117.1 ps and +538.3 ps | +203.4 ps and +685.4 ps | +242.9 ps and +1,134.9 ps |
-| Hold worst slack, WC and BC | 0 ps or more | +32.6 ps and +45.7 ps | +62.6 ps and +37.3 ps | +34.7 ps and +36.5 ps | +55.4 ps and +49.7 ps | +31.5 ps and +41.6 ps | +52.7 ps and +50.1 ps |
+| Cells after synthesis | none | 1,632 | 30,810 | 12,521 | 23,337 | 10,490 | 7,436 |
+| Cell area, utilization | none | 237.5 um2, 43.6% | 4,290 um2, 41% | 1,784 um2, 44% | 2,966 um2, 41% | 1,318 um2, 40% | 946 um2, 42% |
+| Setup worst slack, WC and BC | 0 ps or more | +502.0 ps and +806.0 ps | +967.9 ps and +1,395.4 ps | +701.0 ps and +881.6 ps | +117.1 ps and +538.3 ps | +203.4 ps and +685.4 ps | +214.9 ps and +1,090.5 ps |
+| Hold worst slack, WC and BC | 0 ps or more | +32.6 ps and +45.7 ps | +62.6 ps and +37.3 ps | +34.7 ps and +36.5 ps | +55.4 ps and +49.7 ps | +31.5 ps and +41.6 ps | +55.6 ps and +50.8 ps |
 | Total negative slack, setup and hold, both corners | 0 | 0 | 0 | 0 | 0 | 0 | 0 |
-| Routing DRC violations | 0 | 0 (244 after the initial route, then 13, 7 and 0) | 0 (7,966 after the initial route, then 946, 494, 5, 3, 3 and 0) | 0 (3,956 after the initial route, then 409, 280, 9 and 0) | 0 (8,007 after the initial route, then 1,108, 839, 10, 2, 2 and 0) | 0 (3,504 after the initial route, then 511, 399, 5 and 0) | 0 (3,999 after the initial route, then 892, 757, 8 and 0) |
+| Routing DRC violations | 0 | 0 (244 after the initial route, then 13, 7 and 0) | 0 (7,966 after the initial route, then 946, 494, 5, 3, 3 and 0) | 0 (3,956 after the initial route, then 409, 280, 9 and 0) | 0 (8,007 after the initial route, then 1,108, 839, 10, 2, 2 and 0) | 0 (3,504 after the initial route, then 511, 399, 5 and 0) | 0 (4,275 after the initial route, then 1,056, 804, 32 and 0) |
 | Nets without routing | 0 | 0 | 0 | 0 | 0 | 0 | 0 |
 | Macros | none | 0 | 0 | 0 | 0 | 0 | 0 |
-| Power, WC and BC | none | 0.554 mW and 0.890 mW | 11.2 mW and 17.8 mW | 1.34 mW and 2.11 mW | 1.88 mW and 2.96 mW | 2.28 mW and 3.64 mW | 1.04 mW and 1.64 mW |
+| Power, WC and BC | none | 0.554 mW and 0.890 mW | 11.2 mW and 17.8 mW | 1.34 mW and 2.11 mW | 1.88 mW and 2.96 mW | 2.28 mW and 3.64 mW | 1.03 mW and 1.63 mW |
 
 The worst hold path of ``cal_result_arb`` is the removal check from ``rst_n`` to a flop of ``arb_tracker_pipe_done``. A run of the same unit in a tree without the unit grid, with the platform's default grid and the same SDC (``make pnr PNR_DESIGNS=cal_result_arb NUM_CORES=2``), also signed off, with +505.0 ps and +807.6 ps of setup slack and +33.0 ps and +45.7 ps of hold slack. Its worst setup path at the slow corner runs from the input ``tracker_arb_valid`` to the output ``arb_frag_wb_result`` and so carries both port budgets.
 
 The miss tracker was laid out with ``syn/pdn_unit.tcl`` as it was before the change for rows beside macros and blocks described below. That change does not touch a unit without macros or blocks.
 
-The runs below were made on the machine shared with other builds, at a load of 6 to 12 on 8 cores, two layouts at a time with 3 cores each. The first ``cal_regs`` and ``cal_miss_tracker`` runs used the platform's default grid, so the top level cannot power them, and the ``cal_regs`` RTL has changed since its run (registered hash window reads), so neither of those two layouts stands. With the insertion delay in the minimum input delay, clock tree synthesis inserted 26 hold buffers in ``cal_miss_tracker`` and none in ``cal_regs``, against 1,701 and 299 before.
+The runs below were made on the machine shared with other builds, at a load of 6 to 12 on 8 cores, two layouts at a time with 3 cores each. The latest run of ``cal_parser_walk`` (2 cores) ran beside a layout of ``cal_miss_tracker`` (3 cores) and ``make synth``, at a load average of 5 to 11 on 8 cores (``uptime``). The first ``cal_regs`` and ``cal_miss_tracker`` runs used the platform's default grid, so the top level cannot power them, and the ``cal_regs`` RTL has changed since its run (registered hash window reads), so neither of those two layouts stands. With the insertion delay in the minimum input delay, clock tree synthesis inserted 26 hold buffers in ``cal_miss_tracker`` and none in ``cal_regs``, against 1,701 and 299 before.
 
 | Unit | Command | Furthest step | Figures | Wall time, peak memory |
 |---|---|---|---|---|
@@ -262,7 +262,8 @@ The runs below were made on the machine shared with other builds, at a load of 6
 | ``cal_hash``, first attempt | ``make pnr PNR_DESIGNS=cal_hash NUM_CORES=3`` | detailed routing, initial route finished with 9,611 violations, first repair iteration at 10%, stopped for time 97 minutes into the run | 34,889 cells after synthesis, 1,112 ports, 11,043 um2 core. Clock tree synthesis inserted 48 hold buffers and left setup at +1.3 ps. After global routing: 38,960 instances, 4,668 um2 at 42%, setup -23.9 ps, total negative slack -36.4 ps, hold +19.5 ps, no overflow, 46% of M2, 39% of M3 and 19% of M4 used (flow metrics with global route parasitics) | 97 minutes, 11.2 GB in detailed routing, the initial route alone 53 minutes |
 | ``cal_parser``, its block ``cal_parser_build`` (``PNR_BLOCK=1``) | ``make pnr PNR_DESIGNS=cal_parser NUM_CORES=3`` | detailed routing, 50% of the initial route with 5,834 violations, stopped for time 23 minutes into the run | 12,338 cells after synthesis, 2,352 ports for 2,468 positions on M4 and M5. After global routing: 13,394 instances, 1,442 um2 at 42%, setup +122.9 ps, hold +230.0 ps, total negative slack 0, no overflow but 71% of M2 and M3, 62% of M4 and 51% of M5 used (flow metrics with global route parasitics) | 23 minutes, 2.5 GB in detailed routing |
 | ``cal_parser_build``, first attempt | the same | detailed routing, 24,572 violations after the initial route and 15,948 after the first repair iteration, stopped for time 61 minutes into the run | the same synthesis and global routing as the run before, with hold +138.0 ps after global routing because of the smaller unit insertion delay. Most violations are end-of-line keep-out, short and spacing violations on M2 to M4 | 61 minutes, 3.3 GB in detailed routing |
-| ``cal_parser_walk``, block of the split parser (``PNR_BLOCK=1``), second attempt, walk register inside the block | ``lay_out`` of ``syn/pnr.py`` for the block alone, ``PNR_BLOCK=1 NUM_CORES=3`` | signed off | above | 44 minutes, of which 31 in detailed routing, 3.6 GB |
+| ``cal_parser_walk``, block of the split parser (``PNR_BLOCK=1``), RTL that marks a fragment only when its series key can be read | ``lay_out`` of ``syn/pnr.py`` for the block alone, ``PNR_BLOCK=1 NUM_CORES=2`` | signed off | above. The worst setup path at WC runs from the input ``walk_fixed`` to the walk register ``walk_q`` | 30 minutes, of which 23 in detailed routing, 3.3 GB |
+| ``cal_parser_walk``, second attempt, walk register inside the block, RTL before the fragment marking change | ``lay_out`` of ``syn/pnr.py`` for the block alone, ``PNR_BLOCK=1 NUM_CORES=3`` | signed off, superseded | 7,580 cells after synthesis, 953 um2 at 42%, setup +242.9 ps and +1,134.9 ps, hold +52.7 ps and +50.1 ps, power 1.04 mW and 1.64 mW, router violations 3,999 after the initial route, then 892, 757, 8 and 0 | 44 minutes, of which 31 in detailed routing, 3.6 GB |
 | ``cal_parser_walk``, block of the split parser (``PNR_BLOCK=1``), first attempt | the block step of ``make pnr PNR_DESIGNS=cal_parser``, run alone through ``lay_out`` of ``syn/pnr.py`` with ``NUM_CORES=4`` and ``PNR_BLOCK=1`` | finished, fails sign-off on setup at WC | 874 um2 at 41.8%, router violations 4,364 after the initial route, 0 after the sixth iteration, 0 unrouted nets. Setup -66.3 ps (TNS -4,293.8 ps) at WC and +906.9 ps at BC, hold +55.5 ps and +51.5 ps, power 0.859 mW and 1.35 mW. The failing paths run from ``walk_q`` through the last three chain steps to the output ``walk_out``, which carries the 30% output budget of a unit port | about 30 minutes on an otherwise quiet machine |
 
 We stopped the second attempt at ``cal_update_ctrl`` for time. It could not have finished by the end of the layout window, and with the miss tracker in detailed routing the two runs held 17 GB and less than 4 GB of the machine was left free. After its two attempts the unit stays a miss with the figures above. Its routing demand after global routing is about twice that of the miss tracker on each lower layer, because its key and mask buses bring 5,261 ports into 27,000 instances, so a later run should lower its core utilization. The runs of ``cal_rule_search`` and ``cal_parser`` were started in the last 40 minutes of the layout window and stopped for time. The parser run was its first sub-unit, ``cal_parser_build``, laid out as a block, which put the block power grid and the M5 routing limit through global routing.
@@ -376,7 +377,7 @@ Each line is a missed target, a failing test, an unbuilt feature or a known weak
 - Layout is closed with the unit or block grid for ``cal_result_arb``, ``cal_miss_tracker``, ``cal_regs`` and the blocks ``cal_cache_state_bank``, ``cal_frag_park_bank`` and ``cal_parser_walk`` only. ``cal_update_ctrl`` missed after two attempts (its best run reached detailed routing). ``cal_rule_search`` and ``cal_hash`` were stopped for time in their first attempts, in detailed placement and in detailed routing, and the RTL changes that each needed before a second attempt are made (see below), but neither has been laid out again. The parser block ``cal_parser_tail``, the rule search block ``cal_search_match``, and the unit runs of ``cal_parser``, ``cal_flow_cache``, ``cal_frag_table`` and ``cal_rule_search`` with their blocks placed, are still to be made. The first attempt at ``cal_flow_cache`` stopped in clock tree synthesis with hold failing by up to 601 ps at its RAM macros (see Layout results). The top assembly has been tried on ``cal_miss_tracker`` and ``cal_result_arb`` to a finished layout, not signed off because it is partial, and the router's time on the whole die is estimated at about 14 hours for its initial route on 2 threads (see Layout results). The gate-level netlist test and the reset check from X of the release rules have not been run on a laid-out netlist.
 - ``cal_rule_search`` registers the rule store rows, the group mask and the action RAM entry that it sends to the update controller, so ``search_update_bank_rdata``, which missed setup by 216 ps after placement repair in the first layout of the unit, ``search_update_mask_rdata`` and ``search_update_act_rdata`` start at flops, and the update controller takes each one cycle later. ``search_arb_act_data`` still leaves straight from the action RAM, because it feeds the result port register in cycle 11 of a hit and a register would lengthen the hit latency. It had +1,515.1 ps to +1,604.8 ps before placement with the other two ports, in the run before the split, and has not been timed since. The unit is now laid out with ``cal_search_match`` as a block. Neither the block nor the unit has been laid out since the split. On this RTL ``make lint``, ``make elab``, the eight ``search_*`` tests, ``fce_rule_update``, ``fce_rule_update_hitless`` (largest commit 814 cycles, against 812 before), ``fce_coh_update_stale_fill``, ``fce_coh_update_index_reuse``, ``fce_held_update``, ``fce_capacity_seed2`` and both ``update_ctrl`` proofs of ``make formal`` passed. ``fce_relocate``, ``fce_capacity_seed1`` and ``3`` and ``make mutants-check`` for the rule search and update controller rows have not been run on it.
 - The register read of ``cal_hash`` now comes from a register loaded in the setup phase of the APB transfer, so no port path ends at its read data, and reads keep one wait state. ``make synth SYN_TOP=cal_hash`` gives +522.2 ps, against +351.6 ps before. Its worst path is now the cache set hash from ``parser_result_s7`` to ``hash_cache_set_s7``, an input-to-output path that keeps 40% of the cycle in a unit run. The read path lost about 375 ps between synthesis and global routing in the first attempt, so the set hashes may come to about +150 ps after layout. The unit has not been laid out again.
-- The parser blocks now register their outputs inside them (the S3 and S6 walk registers in ``cal_parser_walk``, the S7 result register in ``cal_parser_tail``). The first layout of ``cal_parser_walk``, with the walk register outside, missed setup at the slow corner by 66.3 ps on ``walk_q`` to ``walk_out``, and the second signed off with +242.9 ps. ``cal_parser_tail`` has been laid out to 90% of its initial route and stopped there for time (see Layout results).
+- The parser blocks now register their outputs inside them (the S3 and S6 walk registers in ``cal_parser_walk``, the S7 result register in ``cal_parser_tail``). The first layout of ``cal_parser_walk``, with the walk register outside, missed setup at the slow corner by 66.3 ps on ``walk_q`` to ``walk_out``. With the register inside, the block signs off with +214.9 ps at the slow corner (``make pnr`` block step, see Layout results). ``cal_parser_tail`` has been laid out to 90% of its initial route and stopped there for time (see Layout results).
 - ``cal_frag_table`` now registers ``FRAG_TIMEOUT``, ``FRAG_PRESCALE`` and ``EXCEPTION_ACTION`` at its input, compares the way ages with the timeout in the cycle before D, and decides an allocation without the park lists. Before the change, ``python3 syn/pnr.py --target synth --cores 2 --work build/pnr_sizes cal_frag_table`` gave -493.1 ps (TNS -17,733.6 ps) for the rest of the unit, on a path from ``cfg`` (``FRAG_TIMEOUT``) through the age compare, the way choice at D and an unbuffered inverter of high fanout to the search start of a park bank. Its only input-to-output paths ran from ``cfg`` to ``frag_cache_tag_d`` (+10.9 ps), ``frag_cache_tag_valid_d``, ``frag_cache_bypass_d`` and ``frag_arb_result_s10``, and the new register now ends each of them. The worst path that did not start at ``cfg`` ran from one park bank's output through the allocation at D and the sweep check into the other bank (+132.4 ps in the 40% of the cycle between two block port budgets). The changed RTL has not been through that command yet, so its slack before placement is not known, and the unit has not been laid out.
 - The platform gives M8 and M9 no wire resistance or capacitance. ``syn/rc_top.tcl`` takes M7's figures for both in the top level's estimates before extraction, which is not a measured figure. Sign-off reads the extracted parasitics, whose rules cover both layers.
 - In the trial of ``cal_parser`` with its sub-unit placed, ``check_power_grid`` found three unconnected M1 rail pieces of about 1.4 um per supply after the grid was built. ``syn/pdn_unit.tcl`` now removes row pieces that no strap pair crosses, which would remove such pieces, but the parser case was not run again and no unit with blocks has been through a finished layout. The flow does not run that check, so a cell placed on such a piece would go unnoticed.
