@@ -103,7 +103,7 @@ Two settings in ``syn/config.mk`` shorten a layout run without changing what is 
 
 Unit pins go on M4 to M7. With M4 and M5 alone, the edge of ``cal_update_ctrl`` at 40% utilization had 3,432 pin positions for its 5,261 ports.
 
-A unit run propagates its own clock tree to the flops that capture its inputs, but the flop that launches an input sits in the neighbouring unit, on a tree that the run does not see. ``syn/constraint.sdc`` therefore adds 88 ps to the minimum input delay of a unit run, the smallest latency measured at the flops of a routed unit (``cal_regs`` at the fast corner). The top level and ``make synth`` keep the plain 50 ps. One SDC serves both corners, so the slow corner's hold check of unit inputs takes less latency than the launching flop will see there. The layouts below were made with an earlier figure of 180 ps, the smallest latency of ``cal_regs`` after clock tree synthesis at the slow corner, which is more than a routed tree has at the fast corner. ``syn/clock_latency.tcl`` reports the clock latency of a layout at each corner and times hold again with the smallest latency of each corner in the minimum input delay. It runs through the flow's ``run`` target, for example after clock tree synthesis of ``cal_regs``:
+A unit run propagates its own clock tree to the flops that capture its inputs, but the flop that launches an input sits in the neighbouring unit, on a tree that the run does not see. ``syn/constraint.sdc`` therefore adds 88 ps to the minimum input delay of a unit run, the smallest latency measured at the flops of a routed unit (``cal_regs`` at the fast corner). The top level and ``make synth`` keep the plain 50 ps. One SDC serves both corners, so the slow corner's hold check of unit inputs takes less latency than the launching flop will see there. The two layouts with the platform's default grid in the run table below were made with an earlier figure of 180 ps, the smallest latency of ``cal_regs`` after clock tree synthesis at the slow corner, which is more than a routed tree has at the fast corner. ``syn/clock_latency.tcl`` reports the clock latency of a layout at each corner and times hold again with the smallest latency of each corner in the minimum input delay. It runs through the flow's ``run`` target, for example after clock tree synthesis of ``cal_regs``:
 
 ```
 make -C $FLOW_HOME DESIGN_CONFIG=$PWD/syn/config.mk WORK_HOME=$PWD/build/pnr \
@@ -223,31 +223,30 @@ Gate-level results
 Layout results
 --------------
 
-Six layouts made with the unit grid of ``syn/pdn_unit.tcl``, or the block grid, sign off: the units ``cal_result_arb``, ``cal_miss_tracker`` and ``cal_regs`` and the blocks ``cal_cache_state_bank`` of ``cal_flow_cache``, ``cal_frag_park_bank`` of ``cal_frag_table`` and ``cal_parser_walk`` of ``cal_parser``. The figures come from ``syn/pnr_report.py`` at the end of each run. ``cal_result_arb`` was laid out by ``python3 syn/pnr.py --cores 2 --work build/pnr cal_result_arb`` (the command of ``make pnr PNR_DESIGNS=cal_result_arb NUM_CORES=2``), in 12 minutes of flow steps. ``cal_miss_tracker`` was laid out by ``make pnr PNR_DESIGNS="cal_miss_tracker cal_regs" NUM_CORES=3``, which we stopped once the miss tracker had signed off, because the RTL of ``cal_regs`` had changed meanwhile. ``cal_regs`` was then laid out by ``make pnr PNR_DESIGNS=cal_regs NUM_CORES=3``. Its reset values of the configuration have since moved into ``cal_pkg`` (``CFG_RESET``) with the same values, a change of source text that leaves its logic as it was. Each block was laid out by the block step of ``make pnr PNR_DESIGNS=<unit>``. The cache bank was the first step of ``make pnr PNR_DESIGNS=cal_flow_cache NUM_CORES=3``, stopped before the unit step. The park bank and the walk block went through ``lay_out`` of ``syn/pnr.py`` alone with ``PNR_BLOCK=1``, the park bank with ``NUM_CORES=3`` and the walk block with ``NUM_CORES=2``. These are the steps that ``make pnr PNR_DESIGNS=cal_frag_table`` and ``make pnr PNR_DESIGNS=cal_parser`` run first.
+Six layouts made with the unit grid of ``syn/pdn_unit.tcl``, or the block grid, sign off: the units ``cal_result_arb``, ``cal_miss_tracker`` and ``cal_regs`` and the blocks ``cal_cache_state_bank`` of ``cal_flow_cache``, ``cal_frag_park_bank`` of ``cal_frag_table`` and ``cal_parser_walk`` of ``cal_parser``. The figures come from ``syn/pnr_report.py`` at the end of each run. ``cal_result_arb`` was laid out by ``python3 syn/pnr.py --cores 2 --work build/pnr cal_result_arb`` (the command of ``make pnr PNR_DESIGNS=cal_result_arb NUM_CORES=2``), in 12 minutes of flow steps. ``cal_miss_tracker`` was laid out by ``make pnr PNR_DESIGNS=cal_miss_tracker NUM_CORES=3`` and ``cal_regs`` by ``make pnr PNR_DESIGNS=cal_regs NUM_CORES=3``. Its reset values of the configuration have since moved into ``cal_pkg`` (``CFG_RESET``) with the same values, a change of source text that leaves its logic as it was. Each block was laid out by the block step of ``make pnr PNR_DESIGNS=<unit>``. The cache bank was the first step of ``make pnr PNR_DESIGNS=cal_flow_cache NUM_CORES=3``, stopped before the unit step. The park bank and the walk block went through ``lay_out`` of ``syn/pnr.py`` alone with ``PNR_BLOCK=1``, the park bank with ``NUM_CORES=3`` and the walk block with ``NUM_CORES=2``. These are the steps that ``make pnr PNR_DESIGNS=cal_frag_table`` and ``make pnr PNR_DESIGNS=cal_parser`` run first.
 
 | Figure | Target | ``cal_result_arb`` | ``cal_miss_tracker`` | ``cal_regs`` | ``cal_cache_state_bank`` | ``cal_frag_park_bank`` | ``cal_parser_walk`` |
 |---|---|---|---|---|---|---|---|
-| Cells after synthesis | none | 1,632 | 30,810 | 12,521 | 23,337 | 10,490 | 7,436 |
-| Cell area, utilization | none | 237.5 um2, 43.6% | 4,290 um2, 41% | 1,784 um2, 44% | 2,966 um2, 41% | 1,318 um2, 40% | 946 um2, 42% |
-| Setup worst slack, WC and BC | 0 ps or more | +502.0 ps and +806.0 ps | +967.9 ps and +1,395.4 ps | +701.0 ps and +881.6 ps | +117.1 ps and +538.3 ps | +203.4 ps and +685.4 ps | +214.9 ps and +1,090.5 ps |
-| Hold worst slack, WC and BC | 0 ps or more | +32.6 ps and +45.7 ps | +62.6 ps and +37.3 ps | +34.7 ps and +36.5 ps | +55.4 ps and +49.7 ps | +31.5 ps and +41.6 ps | +55.6 ps and +50.8 ps |
+| Cells after synthesis | none | 1,632 | 30,852 | 12,521 | 23,337 | 10,490 | 7,436 |
+| Cell area, utilization | none | 237.5 um2, 43.6% | 4,325 um2, 41% | 1,784 um2, 44% | 2,966 um2, 41% | 1,318 um2, 40% | 946 um2, 42% |
+| Setup worst slack, WC and BC | 0 ps or more | +502.0 ps and +806.0 ps | +856.3 ps and +1,420.3 ps | +701.0 ps and +881.6 ps | +117.1 ps and +538.3 ps | +203.4 ps and +685.4 ps | +214.9 ps and +1,090.5 ps |
+| Hold worst slack, WC and BC | 0 ps or more | +32.6 ps and +45.7 ps | +56.9 ps and +37.4 ps | +34.7 ps and +36.5 ps | +55.4 ps and +49.7 ps | +31.5 ps and +41.6 ps | +55.6 ps and +50.8 ps |
 | Total negative slack, setup and hold, both corners | 0 | 0 | 0 | 0 | 0 | 0 | 0 |
-| Routing DRC violations | 0 | 0 (244 after the initial route, then 13, 7 and 0) | 0 (7,966 after the initial route, then 946, 494, 5, 3, 3 and 0) | 0 (3,956 after the initial route, then 409, 280, 9 and 0) | 0 (8,007 after the initial route, then 1,108, 839, 10, 2, 2 and 0) | 0 (3,504 after the initial route, then 511, 399, 5 and 0) | 0 (4,275 after the initial route, then 1,056, 804, 32 and 0) |
+| Routing DRC violations | 0 | 0 (244 after the initial route, then 13, 7 and 0) | 0 (7,746 after the initial route, then 884, 435, 8 and 0) | 0 (3,956 after the initial route, then 409, 280, 9 and 0) | 0 (8,007 after the initial route, then 1,108, 839, 10, 2, 2 and 0) | 0 (3,504 after the initial route, then 511, 399, 5 and 0) | 0 (4,275 after the initial route, then 1,056, 804, 32 and 0) |
 | Nets without routing | 0 | 0 | 0 | 0 | 0 | 0 | 0 |
 | Macros | none | 0 | 0 | 0 | 0 | 0 | 0 |
-| Power, WC and BC | none | 0.554 mW and 0.890 mW | 11.2 mW and 17.8 mW | 1.34 mW and 2.11 mW | 1.88 mW and 2.96 mW | 2.28 mW and 3.64 mW | 1.03 mW and 1.63 mW |
+| Power, WC and BC | none | 0.554 mW and 0.890 mW | 12.2 mW and 19.5 mW | 1.34 mW and 2.11 mW | 1.88 mW and 2.96 mW | 2.28 mW and 3.64 mW | 1.03 mW and 1.63 mW |
 
 The worst hold path of ``cal_result_arb`` is the removal check from ``rst_n`` to a flop of ``arb_tracker_pipe_done``. A run of the same unit in a tree without the unit grid, with the platform's default grid and the same SDC (``make pnr PNR_DESIGNS=cal_result_arb NUM_CORES=2``), also signed off, with +505.0 ps and +807.6 ps of setup slack and +33.0 ps and +45.7 ps of hold slack. Its worst setup path at the slow corner runs from the input ``tracker_arb_valid`` to the output ``arb_frag_wb_result`` and so carries both port budgets.
 
-The miss tracker was laid out with ``syn/pdn_unit.tcl`` as it was before the change for rows beside macros and blocks described below. That change does not touch a unit without macros or blocks.
-
-The runs below were made on the machine shared with other builds, at a load of 6 to 12 on 8 cores, two layouts at a time with 3 cores each. The latest run of ``cal_parser_walk`` (2 cores) ran beside a layout of ``cal_miss_tracker`` (3 cores) and ``make synth``, at a load average of 5 to 11 on 8 cores (``uptime``). The first ``cal_regs`` and ``cal_miss_tracker`` runs used the platform's default grid, so the top level cannot power them, and the ``cal_regs`` RTL has changed since its run (registered hash window reads), so neither of those two layouts stands. With the insertion delay in the minimum input delay, clock tree synthesis inserted 26 hold buffers in ``cal_miss_tracker`` and none in ``cal_regs``, against 1,701 and 299 before.
+The runs below were made on the machine shared with other builds, at a load of 6 to 12 on 8 cores, two layouts at a time with 3 cores each. The latest runs of ``cal_miss_tracker`` (3 cores) and ``cal_parser_walk`` (2 cores) ran together and beside ``make synth``, at a load average of 2 to 15 on 8 cores (``uptime``). The first ``cal_regs`` and ``cal_miss_tracker`` runs used the platform's default grid, so the top level cannot power them, and the ``cal_regs`` RTL has changed since its run (registered hash window reads), so neither of those two layouts stands. With 180 ps of insertion delay in the minimum input delay, clock tree synthesis inserted 26 hold buffers in ``cal_miss_tracker`` and none in ``cal_regs``, against 1,701 and 299 before. With the 88 ps of the present SDC it inserted 392 in the latest run of ``cal_miss_tracker``.
 
 | Unit | Command | Furthest step | Figures | Wall time, peak memory |
 |---|---|---|---|---|
 | ``cal_regs``, default grid, RTL before the registered hash read | ``make pnr PNR_DESIGNS=cal_regs NUM_CORES=3`` | signed off, superseded | 12,468 cells, 1,773.7 um2 at 43.5%, setup +619.7 ps and +852.8 ps, hold +56.2 ps and +37.6 ps, router violations 3,962 after the initial route, then 461, 302, 16 and 0 | 65 minutes, 5.4 GB in detailed routing |
 | ``cal_miss_tracker``, default grid | ``make pnr PNR_DESIGNS=cal_miss_tracker NUM_CORES=3`` | signed off, superseded | 35,473 cells, setup +887.5 ps and +1,399.1 ps, hold +63.5 ps and +37.4 ps, router violations 8,757 after the initial route, then 934, 495, 2, 1, 1 and 0 | 138 minutes, 11.8 GB in detailed routing |
-| ``cal_miss_tracker``, unit grid | ``make pnr PNR_DESIGNS="cal_miss_tracker cal_regs" NUM_CORES=3``, stopped after the miss tracker | signed off | above | 112 minutes, of which 90 in detailed routing, 10.2 GB |
+| ``cal_miss_tracker``, unit grid, RTL that takes ``DEFAULT_ACTION`` at release | ``make pnr PNR_DESIGNS=cal_miss_tracker NUM_CORES=3`` | signed off | above. The worst setup path at WC runs from ``release_entry_q`` to ``head_q`` | 57 minutes, of which 40 in detailed routing, 10.5 GB |
+| ``cal_miss_tracker``, unit grid, RTL before the ``DEFAULT_ACTION`` change, grid before the change for rows beside macros and blocks | ``make pnr PNR_DESIGNS="cal_miss_tracker cal_regs" NUM_CORES=3``, stopped after the miss tracker | signed off, superseded | 30,810 cells after synthesis, 4,290 um2 at 41%, setup +967.9 ps and +1,395.4 ps, hold +62.6 ps and +37.3 ps, power 11.2 mW and 17.8 mW, router violations 7,966 after the initial route, then 946, 494, 5, 3, 3 and 0 | 112 minutes, of which 90 in detailed routing, 10.2 GB |
 | ``cal_regs``, unit grid | ``make pnr PNR_DESIGNS=cal_regs NUM_CORES=3`` | signed off | above | 70 minutes, of which 45 in detailed routing, 5.3 GB |
 | ``cal_flow_cache``, unit run with both ``cal_cache_state_bank`` instances from the signed-off block, first attempt | the unit step of ``make pnr PNR_DESIGNS=cal_flow_cache NUM_CORES=3``, through ``lay_out`` of ``syn/pnr.py`` with the block's abstract kept | clock tree synthesis, stopped in hold repair 92 minutes into the run | 34,772 cells after synthesis, a 375.5 um square die, 41% utilization after placement. Macro placement took 20 minutes and global placement 17. Setup -30.8 ps after detailed placement with an ideal clock, on the input-to-output path from ``update_cache_pending_index`` to ``cache_tracker_merge_valid_d``. Clock tree synthesis built one tree for the 32 RAM macros and the two block clock pins (average sink wire 665 um) and one for 3,027 register sinks, from a clock pin that the pin placer had put on the far corner. After its setup repair the worst setup slack was +2.1 ps, but 3,978 endpoints failed hold, worst -601 ps at RAM write data pins, and after 40 minutes of hold repair the worst hold slack was still -352 ps | 92 minutes, 1.5 GB |
 | ``cal_parser_tail``, block of the split parser (``PNR_BLOCK=1``) at 30% utilization | ``lay_out`` of ``syn/pnr.py`` for the block alone, ``PNR_BLOCK=1 NUM_CORES=3`` | detailed routing, 90% of the initial route with 11,661 violations, stopped for time 80 minutes into the run | 23,654 cells after synthesis, 3,602 um2 at 31% after placement. Setup +819.3 ps and hold +50.0 ps after detailed placement, setup +954.0 ps and hold +36.8 ps after global routing, no overflow, with 48.7% of M2, 42.2% of M3, 27.0% of M4 and 16.5% of M5 used (flow metrics) | 80 minutes, of which 42 in detailed routing |
@@ -331,9 +330,9 @@ The first unit run of ``cal_flow_cache`` is the first layout of a unit with RAM 
 | 1 (``--target floorplan``) | ``cal_regs`` and ``cal_miss_tracker``, laid out before with the platform's default grid | power grid, stopped | Synthesis with both units as blocks, floorplan of 143.4 x 221.7 um with both units where the floorplan put them. The grid then stops with ``PDN-0006`` (VSS on M6 is blocked by obstructions on M7 for ``u_miss_tracker``), as expected for power pins under the unit's own M7 wiring. |
 | 2 (``--target grt``) | ``cal_result_arb`` with ``syn/pdn_unit.tcl`` | global routing | Die 57.6 x 57.8 um. Six M7 to M8 vias on the unit for each supply, and ``check_power_grid`` finds every shape of VDD and VSS connected. The result pins sit on the die edge next to the unit. 107 nets routed without overflow, with 145 units of demand on M9 and 1 on M8. |
 | 3 (``--target finish``) | ``cal_result_arb`` with ``syn/pdn_unit.tcl`` | finished layout, 9 minutes of flow steps | Router violations 2 after the initial route, then 1, 1 and 0, no net without routing, 83 um of wire on M9. Setup worst slack +1,320.4 ps at WC and +1,465.0 ps at BC, hold +20.4 ps and +25.6 ps, total negative slack 0. The worst paths run from the port ``res_ready`` into the timing model of the unit. ``syn/pnr_report.py`` prints PASS for these figures, and ``syn/pnr.py`` then ends with exit status 1 because the top level was partial. |
-| 4 (``--target finish``) | ``cal_miss_tracker`` with ``syn/pdn_unit.tcl`` (its signed-off abstract) and ``cal_result_arb``, laid out again for the trial | finished layout, 46 minutes of flow steps, 4.2 GB | Floorplan of 173.6 x 136.1 um, both units in one row in pipeline order with 12 um channels. The grid has 100 M7 to M8 vias on the miss tracker and 6 on the result arbiter for each supply, and ``check_power_grid`` finds every shape of VDD and VSS connected. The 41 result pins sit on the right edge from 16.2 to 41.6 um, along the result arbiter, which is 16.1 um from that edge. Global routing put 180 nets on 11,800 um of wire without overflow and used 2.05% of M8. Router violations 41 after the initial route (shorts and spacing on M6 to M8, end-of-line spacing on M2), then 0, no net without routing, 3,964 um of wire on M8 and 487 um on M9. Setup worst slack +1,087.6 ps at WC and +1,420.7 ps at BC, hold +74.4 ps and +33.0 ps, total negative slack 0. ``syn/pnr_report.py`` prints PASS, and ``syn/pnr.py`` ends with exit status 1 because the top level was partial |
+| 4 (``--target finish``) | ``cal_miss_tracker`` with ``syn/pdn_unit.tcl`` (the abstract of its superseded signed-off run) and ``cal_result_arb``, laid out again for the trial | finished layout, 46 minutes of flow steps, 4.2 GB | Floorplan of 173.6 x 136.1 um, both units in one row in pipeline order with 12 um channels. The grid has 100 M7 to M8 vias on the miss tracker and 6 on the result arbiter for each supply, and ``check_power_grid`` finds every shape of VDD and VSS connected. The 41 result pins sit on the right edge from 16.2 to 41.6 um, along the result arbiter, which is 16.1 um from that edge. Global routing put 180 nets on 11,800 um of wire without overflow and used 2.05% of M8. Router violations 41 after the initial route (shorts and spacing on M6 to M8, end-of-line spacing on M2), then 0, no net without routing, 3,964 um of wire on M8 and 487 um on M9. Setup worst slack +1,087.6 ps at WC and +1,420.7 ps at BC, hold +74.4 ps and +33.0 ps, total negative slack 0. ``syn/pnr_report.py`` prints PASS, and ``syn/pnr.py`` ends with exit status 1 because the top level was partial |
 
-The fourth trial holds two connected units. ``cal_result_arb`` was laid out again for it with ``python3 syn/pnr.py --cores 2 --work <work> cal_result_arb`` and signed off with the figures above, in 17 minutes and 1.5 GB. The miss tracker came from its signed-off run. A copy of an abstract needs ``<unit>.lef``, the timing models ``<unit>_typ.lib``, ``<unit>_WC.lib`` and ``<unit>_BC.lib``, and ``6_final.gds`` of the unit's results folder, which the flow's block support and ``syn/config.mk`` read. The command was ``python3 syn/pnr.py --cores 2 --work <work> --partial --target finish cal_fce``. It is the first run whose sign-off report has the worst path between each pair of placed blocks. We also timed those paths after global routing, with the same section of ``syn/signoff.tcl`` sourced in OpenROAD on ``5_1_grt.odb`` with both corners' libraries and the global routing parasitics:
+The fourth trial holds two connected units. ``cal_result_arb`` was laid out again for it with ``python3 syn/pnr.py --cores 2 --work <work> cal_result_arb`` and signed off with the figures above, in 17 minutes and 1.5 GB. The miss tracker came from its signed-off run before the ``DEFAULT_ACTION`` change, now superseded. A copy of an abstract needs ``<unit>.lef``, the timing models ``<unit>_typ.lib``, ``<unit>_WC.lib`` and ``<unit>_BC.lib``, and ``6_final.gds`` of the unit's results folder, which the flow's block support and ``syn/config.mk`` read. The command was ``python3 syn/pnr.py --cores 2 --work <work> --partial --target finish cal_fce``. It is the first run whose sign-off report has the worst path between each pair of placed blocks. We also timed those paths after global routing, with the same section of ``syn/signoff.tcl`` sourced in OpenROAD on ``5_1_grt.odb`` with both corners' libraries and the global routing parasitics:
 
 | Paths | Setup worst slack, WC and BC | Hold worst slack, WC and BC |
 |---|---|---|
