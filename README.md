@@ -352,7 +352,7 @@ We estimated the die of the whole engine with the floorplan function of ``syn/pn
 | ``cal_parser`` | about 133 um | estimated from 50,402 cells at 0.14 um2 a cell, the figure of the laid-out units |
 | ``cal_hash`` | 105.1 um | core of its first attempt (11,043 um2) |
 | ``cal_flow_cache`` | 375.5 um | floorplan step of a unit run with both state banks placed, not yet finished when this was written |
-| ``cal_miss_tracker`` | 103.9 um | LEF of its abstract |
+| ``cal_miss_tracker`` | 103.9 um | LEF of its abstract before the ``DEFAULT_ACTION`` change (104.4 um in the latest run) |
 | ``cal_rule_search`` | 594.4 um | core of its first attempt (353,285 um2), before the registered store rows |
 | ``cal_frag_table`` | about 210 um | estimated from 52,570 cells and 36 register file macros of at most 281 um2 |
 | ``cal_update_ctrl`` | 81.7 um | 3,003 um2 at 45% in its second attempt |
