@@ -103,7 +103,7 @@ Two settings in ``syn/config.mk`` shorten a layout run without changing what is 
 
 Unit pins go on M4 to M7. With M4 and M5 alone, the edge of ``cal_update_ctrl`` at 40% utilization had 3,432 pin positions for its 5,261 ports.
 
-A unit run propagates its own clock tree to the flops that capture its inputs, but the flop that launches an input sits in the neighbouring unit, on a tree that the run does not see. ``syn/constraint.sdc`` therefore adds 88 ps to the minimum input delay of a unit run, the smallest latency measured at the flops of a routed unit (``cal_regs`` at the fast corner). The top level and ``make synth`` keep the plain 50 ps. One SDC serves both corners, so the slow corner's hold check of unit inputs takes less latency than the launching flop will see there. The layouts below were made with an earlier figure of 180 ps, the smallest latency of ``cal_regs`` after clock tree synthesis at the slow corner, which is more than a routed tree has at the fast corner. ``syn/clock_latency.tcl`` reports the clock latency of a layout at each corner and times hold again with the smallest latency of each corner in the minimum input delay. It runs through the flow's ``run`` target, for example after clock tree synthesis of ``cal_regs``:
+A unit run propagates its own clock tree to the flops that capture its inputs, but the flop that launches an input sits in the neighbouring unit, on a tree that the run does not see. ``syn/constraint.sdc`` therefore adds 88 ps to the minimum input delay of a unit run, the smallest latency measured at the flops of a routed unit (``cal_regs`` at the fast corner). The top level and ``make synth`` keep the plain 50 ps. One SDC serves both corners, so the slow corner's hold check of unit inputs takes less latency than the launching flop will see there. The two layouts with the platform's default grid in the run table below were made with an earlier figure of 180 ps, the smallest latency of ``cal_regs`` after clock tree synthesis at the slow corner, which is more than a routed tree has at the fast corner. ``syn/clock_latency.tcl`` reports the clock latency of a layout at each corner and times hold again with the smallest latency of each corner in the minimum input delay. It runs through the flow's ``run`` target, for example after clock tree synthesis of ``cal_regs``:
 
 ```
 make -C $FLOW_HOME DESIGN_CONFIG=$PWD/syn/config.mk WORK_HOME=$PWD/build/pnr \
@@ -185,30 +185,30 @@ Every figure below names the target that measured it. The test, formal and mutan
 | Functional cover points, same run | every point hit or listed | 110 of 111 hit, ``frag_wb_known_cover`` not hit (no stimulus reaches it by the specification, not proved) | ``make coverage`` |
 | Coherence models | no error | both pass (3.76 million and 1.21 million states) | ``make model`` |
 
-``make synth`` was run on the RTL of this tree, with the block splits of the parser, the park bank, the flow cache and the rule search, the registered configuration of the fragment table and the registered update reads of the rule search, and meets both targets. Setup is timed with OpenSTA at the slow corner before placement, on data pins only, with the port budgets of ``syn/constraint.sdc``. The run took 71 minutes on the shared host.
+``make synth`` was run on the RTL of this tree and meets both targets. Setup is timed with OpenSTA at the slow corner before placement, on data pins only, with the port budgets of ``syn/constraint.sdc``. The run took 22 minutes, of which Yosys took 20 with 1.2 GB at its peak, on the shared host at a load average of 5 to 11 on 8 cores, beside two layouts.
 
 | Figure | Target | Result | Measured by |
 |---|---|---|---|
-| Flip-flops outside SRAM macros | 40,000 or less | 38,300 | ``make synth`` |
+| Flip-flops outside SRAM macros | 40,000 or less | 38,310 | ``make synth`` |
 | Worst setup slack at 384 MHz, slow corner, after synthesis, data pins only | 0 ps or more | +345.2 ps, no failing endpoint | ``make synth`` |
-| Cells and SRAM macros | none | 327,845 cells, 124 macros, no latch | ``make synth`` |
+| Cells and SRAM macros | none | 327,126 cells, 124 macros, no latch | ``make synth`` |
 
 Per unit, from the same ``make synth`` run (worst setup slack of the paths that end in the unit):
 
 | Unit | Cells | Flip-flops | Macros | Worst setup slack |
 |---|---|---|---|---|
-| ``cal_parser`` | 50,731 | 9,194 | 0 | +1,322.6 ps |
+| ``cal_parser`` | 50,354 | 9,188 | 0 | +1,323.7 ps |
 | ``cal_hash`` | 34,148 | 2,862 | 0 | +1,132.1 ps |
 | ``cal_flow_cache`` | 80,768 | 8,505 | 32 | +883.1 ps |
 | ``cal_frag_table`` | 53,126 | 5,182 | 36 | +345.2 ps |
-| ``cal_miss_tracker`` | 30,421 | 5,011 | 0 | +619.6 ps |
-| ``cal_rule_search`` | 42,168 | 4,476 | 56 | +832.7 ps |
-| ``cal_update_ctrl`` | 22,487 | 1,125 | 0 | +702.6 ps |
+| ``cal_miss_tracker`` | 30,151 | 5,027 | 0 | +608.1 ps |
+| ``cal_rule_search`` | 42,096 | 4,476 | 56 | +848.1 ps |
+| ``cal_update_ctrl`` | 22,487 | 1,125 | 0 | +711.3 ps |
 | ``cal_result_arb`` | 1,545 | 252 | 0 | +1,466.8 ps |
-| ``cal_regs`` | 12,424 | 1,691 | 0 | +617.1 ps |
+| ``cal_regs`` | 12,424 | 1,691 | 0 | +615.8 ps |
 | top level (ports, reset synchronizer) | 27 | 2 | 0 | +662.3 ps |
 
-The worst path of the engine runs from a state register file macro of the fragment table to its head state register at D, at +345.2 ps, against +429.7 ps in the run before the fragment table changes of this tree. Paths from that macro's read register also end the worst paths into the miss tracker, the rule search, the update controller and ``cal_regs``. Only a layout of the engine will show the wiring on them.
+The worst path of the engine, at +345.2 ps, starts at the read row register of the state register file of the fragment table, passes through the flow cache's logic at D and ends at the table's head state register. The same register starts the worst paths into the miss tracker, the rule search, the update controller and ``cal_regs``, and a state macro of the fragment table starts the one into the flow cache, which ends at a way state flop of a cache state bank. Only a layout of the engine will show the wiring on them. No path runs from an input port to an output port.
 
 Gate-level results
 ------------------
@@ -223,31 +223,30 @@ Gate-level results
 Layout results
 --------------
 
-Six layouts made with the unit grid of ``syn/pdn_unit.tcl``, or the block grid, sign off: the units ``cal_result_arb``, ``cal_miss_tracker`` and ``cal_regs`` and the blocks ``cal_cache_state_bank`` of ``cal_flow_cache``, ``cal_frag_park_bank`` of ``cal_frag_table`` and ``cal_parser_walk`` of ``cal_parser``. The figures come from ``syn/pnr_report.py`` at the end of each run. ``cal_result_arb`` was laid out by ``python3 syn/pnr.py --cores 2 --work build/pnr cal_result_arb`` (the command of ``make pnr PNR_DESIGNS=cal_result_arb NUM_CORES=2``), in 12 minutes of flow steps. ``cal_miss_tracker`` was laid out by ``make pnr PNR_DESIGNS="cal_miss_tracker cal_regs" NUM_CORES=3``, which we stopped once the miss tracker had signed off, because the RTL of ``cal_regs`` had changed meanwhile. ``cal_regs`` was then laid out by ``make pnr PNR_DESIGNS=cal_regs NUM_CORES=3``. Its reset values of the configuration have since moved into ``cal_pkg`` (``CFG_RESET``) with the same values, a change of source text that leaves its logic as it was. Each block was laid out by the block step of ``make pnr PNR_DESIGNS=<unit> NUM_CORES=3``: the cache bank as the first step of ``make pnr PNR_DESIGNS=cal_flow_cache NUM_CORES=3``, stopped before the unit step, and the park bank and the walk block through ``lay_out`` of ``syn/pnr.py`` alone with ``PNR_BLOCK=1`` and ``NUM_CORES=3``, the steps that ``make pnr PNR_DESIGNS=cal_frag_table`` and ``make pnr PNR_DESIGNS=cal_parser`` run first.
+Six layouts made with the unit grid of ``syn/pdn_unit.tcl``, or the block grid, sign off: the units ``cal_result_arb``, ``cal_miss_tracker`` and ``cal_regs`` and the blocks ``cal_cache_state_bank`` of ``cal_flow_cache``, ``cal_frag_park_bank`` of ``cal_frag_table`` and ``cal_parser_walk`` of ``cal_parser``. The figures come from ``syn/pnr_report.py`` at the end of each run. ``cal_result_arb`` was laid out by ``python3 syn/pnr.py --cores 2 --work build/pnr cal_result_arb`` (the command of ``make pnr PNR_DESIGNS=cal_result_arb NUM_CORES=2``), in 12 minutes of flow steps. ``cal_miss_tracker`` was laid out by ``make pnr PNR_DESIGNS=cal_miss_tracker NUM_CORES=3`` and ``cal_regs`` by ``make pnr PNR_DESIGNS=cal_regs NUM_CORES=3``. Its reset values of the configuration have since moved into ``cal_pkg`` (``CFG_RESET``) with the same values, a change of source text that leaves its logic as it was. Each block was laid out by the block step of ``make pnr PNR_DESIGNS=<unit>``. The cache bank was the first step of ``make pnr PNR_DESIGNS=cal_flow_cache NUM_CORES=3``, stopped before the unit step. The park bank and the walk block went through ``lay_out`` of ``syn/pnr.py`` alone with ``PNR_BLOCK=1``, the park bank with ``NUM_CORES=3`` and the walk block with ``NUM_CORES=2``. These are the steps that ``make pnr PNR_DESIGNS=cal_frag_table`` and ``make pnr PNR_DESIGNS=cal_parser`` run first.
 
 | Figure | Target | ``cal_result_arb`` | ``cal_miss_tracker`` | ``cal_regs`` | ``cal_cache_state_bank`` | ``cal_frag_park_bank`` | ``cal_parser_walk`` |
 |---|---|---|---|---|---|---|---|
-| Cells after synthesis | none | 1,632 | 30,810 | 12,521 | 23,337 | 10,490 | 7,580 |
-| Cell area, utilization | none | 237.5 um2, 43.6% | 4,290 um2, 41% | 1,784 um2, 44% | 2,966 um2, 41% | 1,318 um2, 40% | 953 um2, 42% |
-| Setup worst slack, WC and BC | 0 ps or more | +502.0 ps and +806.0 ps | +967.9 ps and +1,395.4 ps | +701.0 ps and +881.6 ps | +117.1 ps and +538.3 ps | +203.4 ps and +685.4 ps | +242.9 ps and +1,134.9 ps |
-| Hold worst slack, WC and BC | 0 ps or more | +32.6 ps and +45.7 ps | +62.6 ps and +37.3 ps | +34.7 ps and +36.5 ps | +55.4 ps and +49.7 ps | +31.5 ps and +41.6 ps | +52.7 ps and +50.1 ps |
+| Cells after synthesis | none | 1,632 | 30,852 | 12,521 | 23,337 | 10,490 | 7,436 |
+| Cell area, utilization | none | 237.5 um2, 43.6% | 4,325 um2, 41% | 1,784 um2, 44% | 2,966 um2, 41% | 1,318 um2, 40% | 946 um2, 42% |
+| Setup worst slack, WC and BC | 0 ps or more | +502.0 ps and +806.0 ps | +856.3 ps and +1,420.3 ps | +701.0 ps and +881.6 ps | +117.1 ps and +538.3 ps | +203.4 ps and +685.4 ps | +214.9 ps and +1,090.5 ps |
+| Hold worst slack, WC and BC | 0 ps or more | +32.6 ps and +45.7 ps | +56.9 ps and +37.4 ps | +34.7 ps and +36.5 ps | +55.4 ps and +49.7 ps | +31.5 ps and +41.6 ps | +55.6 ps and +50.8 ps |
 | Total negative slack, setup and hold, both corners | 0 | 0 | 0 | 0 | 0 | 0 | 0 |
-| Routing DRC violations | 0 | 0 (244 after the initial route, then 13, 7 and 0) | 0 (7,966 after the initial route, then 946, 494, 5, 3, 3 and 0) | 0 (3,956 after the initial route, then 409, 280, 9 and 0) | 0 (8,007 after the initial route, then 1,108, 839, 10, 2, 2 and 0) | 0 (3,504 after the initial route, then 511, 399, 5 and 0) | 0 (3,999 after the initial route, then 892, 757, 8 and 0) |
+| Routing DRC violations | 0 | 0 (244 after the initial route, then 13, 7 and 0) | 0 (7,746 after the initial route, then 884, 435, 8 and 0) | 0 (3,956 after the initial route, then 409, 280, 9 and 0) | 0 (8,007 after the initial route, then 1,108, 839, 10, 2, 2 and 0) | 0 (3,504 after the initial route, then 511, 399, 5 and 0) | 0 (4,275 after the initial route, then 1,056, 804, 32 and 0) |
 | Nets without routing | 0 | 0 | 0 | 0 | 0 | 0 | 0 |
 | Macros | none | 0 | 0 | 0 | 0 | 0 | 0 |
-| Power, WC and BC | none | 0.554 mW and 0.890 mW | 11.2 mW and 17.8 mW | 1.34 mW and 2.11 mW | 1.88 mW and 2.96 mW | 2.28 mW and 3.64 mW | 1.04 mW and 1.64 mW |
+| Power, WC and BC | none | 0.554 mW and 0.890 mW | 12.2 mW and 19.5 mW | 1.34 mW and 2.11 mW | 1.88 mW and 2.96 mW | 2.28 mW and 3.64 mW | 1.03 mW and 1.63 mW |
 
 The worst hold path of ``cal_result_arb`` is the removal check from ``rst_n`` to a flop of ``arb_tracker_pipe_done``. A run of the same unit in a tree without the unit grid, with the platform's default grid and the same SDC (``make pnr PNR_DESIGNS=cal_result_arb NUM_CORES=2``), also signed off, with +505.0 ps and +807.6 ps of setup slack and +33.0 ps and +45.7 ps of hold slack. Its worst setup path at the slow corner runs from the input ``tracker_arb_valid`` to the output ``arb_frag_wb_result`` and so carries both port budgets.
 
-The miss tracker was laid out with ``syn/pdn_unit.tcl`` as it was before the change for rows beside macros and blocks described below. That change does not touch a unit without macros or blocks.
-
-The runs below were made on the machine shared with other builds, at a load of 6 to 12 on 8 cores, two layouts at a time with 3 cores each. The first ``cal_regs`` and ``cal_miss_tracker`` runs used the platform's default grid, so the top level cannot power them, and the ``cal_regs`` RTL has changed since its run (registered hash window reads), so neither of those two layouts stands. With the insertion delay in the minimum input delay, clock tree synthesis inserted 26 hold buffers in ``cal_miss_tracker`` and none in ``cal_regs``, against 1,701 and 299 before.
+The runs below were made on the machine shared with other builds, at a load of 6 to 12 on 8 cores, two layouts at a time with 3 cores each. The latest runs of ``cal_miss_tracker`` (3 cores) and ``cal_parser_walk`` (2 cores) ran together and beside ``make synth``, at a load average of 2 to 15 on 8 cores (``uptime``). The first ``cal_regs`` and ``cal_miss_tracker`` runs used the platform's default grid, so the top level cannot power them, and the ``cal_regs`` RTL has changed since its run (registered hash window reads), so neither of those two layouts stands. With 180 ps of insertion delay in the minimum input delay, clock tree synthesis inserted 26 hold buffers in ``cal_miss_tracker`` and none in ``cal_regs``, against 1,701 and 299 before. With the 88 ps of the present SDC it inserted 392 in the latest run of ``cal_miss_tracker``.
 
 | Unit | Command | Furthest step | Figures | Wall time, peak memory |
 |---|---|---|---|---|
 | ``cal_regs``, default grid, RTL before the registered hash read | ``make pnr PNR_DESIGNS=cal_regs NUM_CORES=3`` | signed off, superseded | 12,468 cells, 1,773.7 um2 at 43.5%, setup +619.7 ps and +852.8 ps, hold +56.2 ps and +37.6 ps, router violations 3,962 after the initial route, then 461, 302, 16 and 0 | 65 minutes, 5.4 GB in detailed routing |
 | ``cal_miss_tracker``, default grid | ``make pnr PNR_DESIGNS=cal_miss_tracker NUM_CORES=3`` | signed off, superseded | 35,473 cells, setup +887.5 ps and +1,399.1 ps, hold +63.5 ps and +37.4 ps, router violations 8,757 after the initial route, then 934, 495, 2, 1, 1 and 0 | 138 minutes, 11.8 GB in detailed routing |
-| ``cal_miss_tracker``, unit grid | ``make pnr PNR_DESIGNS="cal_miss_tracker cal_regs" NUM_CORES=3``, stopped after the miss tracker | signed off | above | 112 minutes, of which 90 in detailed routing, 10.2 GB |
+| ``cal_miss_tracker``, unit grid, RTL that takes ``DEFAULT_ACTION`` at release | ``make pnr PNR_DESIGNS=cal_miss_tracker NUM_CORES=3`` | signed off | above. The worst setup path at WC runs from ``release_entry_q`` to ``head_q`` | 57 minutes, of which 40 in detailed routing, 10.5 GB |
+| ``cal_miss_tracker``, unit grid, RTL before the ``DEFAULT_ACTION`` change, grid before the change for rows beside macros and blocks | ``make pnr PNR_DESIGNS="cal_miss_tracker cal_regs" NUM_CORES=3``, stopped after the miss tracker | signed off, superseded | 30,810 cells after synthesis, 4,290 um2 at 41%, setup +967.9 ps and +1,395.4 ps, hold +62.6 ps and +37.3 ps, power 11.2 mW and 17.8 mW, router violations 7,966 after the initial route, then 946, 494, 5, 3, 3 and 0 | 112 minutes, of which 90 in detailed routing, 10.2 GB |
 | ``cal_regs``, unit grid | ``make pnr PNR_DESIGNS=cal_regs NUM_CORES=3`` | signed off | above | 70 minutes, of which 45 in detailed routing, 5.3 GB |
 | ``cal_flow_cache``, unit run with both ``cal_cache_state_bank`` instances from the signed-off block, first attempt | the unit step of ``make pnr PNR_DESIGNS=cal_flow_cache NUM_CORES=3``, through ``lay_out`` of ``syn/pnr.py`` with the block's abstract kept | clock tree synthesis, stopped in hold repair 92 minutes into the run | 34,772 cells after synthesis, a 375.5 um square die, 41% utilization after placement. Macro placement took 20 minutes and global placement 17. Setup -30.8 ps after detailed placement with an ideal clock, on the input-to-output path from ``update_cache_pending_index`` to ``cache_tracker_merge_valid_d``. Clock tree synthesis built one tree for the 32 RAM macros and the two block clock pins (average sink wire 665 um) and one for 3,027 register sinks, from a clock pin that the pin placer had put on the far corner. After its setup repair the worst setup slack was +2.1 ps, but 3,978 endpoints failed hold, worst -601 ps at RAM write data pins, and after 40 minutes of hold repair the worst hold slack was still -352 ps | 92 minutes, 1.5 GB |
 | ``cal_parser_tail``, block of the split parser (``PNR_BLOCK=1``) at 30% utilization | ``lay_out`` of ``syn/pnr.py`` for the block alone, ``PNR_BLOCK=1 NUM_CORES=3`` | detailed routing, 90% of the initial route with 11,661 violations, stopped for time 80 minutes into the run | 23,654 cells after synthesis, 3,602 um2 at 31% after placement. Setup +819.3 ps and hold +50.0 ps after detailed placement, setup +954.0 ps and hold +36.8 ps after global routing, no overflow, with 48.7% of M2, 42.2% of M3, 27.0% of M4 and 16.5% of M5 used (flow metrics) | 80 minutes, of which 42 in detailed routing |
@@ -262,7 +261,8 @@ The runs below were made on the machine shared with other builds, at a load of 6
 | ``cal_hash``, first attempt | ``make pnr PNR_DESIGNS=cal_hash NUM_CORES=3`` | detailed routing, initial route finished with 9,611 violations, first repair iteration at 10%, stopped for time 97 minutes into the run | 34,889 cells after synthesis, 1,112 ports, 11,043 um2 core. Clock tree synthesis inserted 48 hold buffers and left setup at +1.3 ps. After global routing: 38,960 instances, 4,668 um2 at 42%, setup -23.9 ps, total negative slack -36.4 ps, hold +19.5 ps, no overflow, 46% of M2, 39% of M3 and 19% of M4 used (flow metrics with global route parasitics) | 97 minutes, 11.2 GB in detailed routing, the initial route alone 53 minutes |
 | ``cal_parser``, its block ``cal_parser_build`` (``PNR_BLOCK=1``) | ``make pnr PNR_DESIGNS=cal_parser NUM_CORES=3`` | detailed routing, 50% of the initial route with 5,834 violations, stopped for time 23 minutes into the run | 12,338 cells after synthesis, 2,352 ports for 2,468 positions on M4 and M5. After global routing: 13,394 instances, 1,442 um2 at 42%, setup +122.9 ps, hold +230.0 ps, total negative slack 0, no overflow but 71% of M2 and M3, 62% of M4 and 51% of M5 used (flow metrics with global route parasitics) | 23 minutes, 2.5 GB in detailed routing |
 | ``cal_parser_build``, first attempt | the same | detailed routing, 24,572 violations after the initial route and 15,948 after the first repair iteration, stopped for time 61 minutes into the run | the same synthesis and global routing as the run before, with hold +138.0 ps after global routing because of the smaller unit insertion delay. Most violations are end-of-line keep-out, short and spacing violations on M2 to M4 | 61 minutes, 3.3 GB in detailed routing |
-| ``cal_parser_walk``, block of the split parser (``PNR_BLOCK=1``), second attempt, walk register inside the block | ``lay_out`` of ``syn/pnr.py`` for the block alone, ``PNR_BLOCK=1 NUM_CORES=3`` | signed off | above | 44 minutes, of which 31 in detailed routing, 3.6 GB |
+| ``cal_parser_walk``, block of the split parser (``PNR_BLOCK=1``), RTL that marks a fragment only when its series key can be read | ``lay_out`` of ``syn/pnr.py`` for the block alone, ``PNR_BLOCK=1 NUM_CORES=2`` | signed off | above. The worst setup path at WC runs from the input ``walk_fixed`` to the walk register ``walk_q`` | 30 minutes, of which 23 in detailed routing, 3.3 GB |
+| ``cal_parser_walk``, second attempt, walk register inside the block, RTL before the fragment marking change | ``lay_out`` of ``syn/pnr.py`` for the block alone, ``PNR_BLOCK=1 NUM_CORES=3`` | signed off, superseded | 7,580 cells after synthesis, 953 um2 at 42%, setup +242.9 ps and +1,134.9 ps, hold +52.7 ps and +50.1 ps, power 1.04 mW and 1.64 mW, router violations 3,999 after the initial route, then 892, 757, 8 and 0 | 44 minutes, of which 31 in detailed routing, 3.6 GB |
 | ``cal_parser_walk``, block of the split parser (``PNR_BLOCK=1``), first attempt | the block step of ``make pnr PNR_DESIGNS=cal_parser``, run alone through ``lay_out`` of ``syn/pnr.py`` with ``NUM_CORES=4`` and ``PNR_BLOCK=1`` | finished, fails sign-off on setup at WC | 874 um2 at 41.8%, router violations 4,364 after the initial route, 0 after the sixth iteration, 0 unrouted nets. Setup -66.3 ps (TNS -4,293.8 ps) at WC and +906.9 ps at BC, hold +55.5 ps and +51.5 ps, power 0.859 mW and 1.35 mW. The failing paths run from ``walk_q`` through the last three chain steps to the output ``walk_out``, which carries the 30% output budget of a unit port | about 30 minutes on an otherwise quiet machine |
 
 We stopped the second attempt at ``cal_update_ctrl`` for time. It could not have finished by the end of the layout window, and with the miss tracker in detailed routing the two runs held 17 GB and less than 4 GB of the machine was left free. After its two attempts the unit stays a miss with the figures above. Its routing demand after global routing is about twice that of the miss tracker on each lower layer, because its key and mask buses bring 5,261 ports into 27,000 instances, so a later run should lower its core utilization. The runs of ``cal_rule_search`` and ``cal_parser`` were started in the last 40 minutes of the layout window and stopped for time. The parser run was its first sub-unit, ``cal_parser_build``, laid out as a block, which put the block power grid and the M5 routing limit through global routing.
@@ -330,9 +330,9 @@ The first unit run of ``cal_flow_cache`` is the first layout of a unit with RAM 
 | 1 (``--target floorplan``) | ``cal_regs`` and ``cal_miss_tracker``, laid out before with the platform's default grid | power grid, stopped | Synthesis with both units as blocks, floorplan of 143.4 x 221.7 um with both units where the floorplan put them. The grid then stops with ``PDN-0006`` (VSS on M6 is blocked by obstructions on M7 for ``u_miss_tracker``), as expected for power pins under the unit's own M7 wiring. |
 | 2 (``--target grt``) | ``cal_result_arb`` with ``syn/pdn_unit.tcl`` | global routing | Die 57.6 x 57.8 um. Six M7 to M8 vias on the unit for each supply, and ``check_power_grid`` finds every shape of VDD and VSS connected. The result pins sit on the die edge next to the unit. 107 nets routed without overflow, with 145 units of demand on M9 and 1 on M8. |
 | 3 (``--target finish``) | ``cal_result_arb`` with ``syn/pdn_unit.tcl`` | finished layout, 9 minutes of flow steps | Router violations 2 after the initial route, then 1, 1 and 0, no net without routing, 83 um of wire on M9. Setup worst slack +1,320.4 ps at WC and +1,465.0 ps at BC, hold +20.4 ps and +25.6 ps, total negative slack 0. The worst paths run from the port ``res_ready`` into the timing model of the unit. ``syn/pnr_report.py`` prints PASS for these figures, and ``syn/pnr.py`` then ends with exit status 1 because the top level was partial. |
-| 4 (``--target finish``) | ``cal_miss_tracker`` with ``syn/pdn_unit.tcl`` (its signed-off abstract) and ``cal_result_arb``, laid out again for the trial | finished layout, 46 minutes of flow steps, 4.2 GB | Floorplan of 173.6 x 136.1 um, both units in one row in pipeline order with 12 um channels. The grid has 100 M7 to M8 vias on the miss tracker and 6 on the result arbiter for each supply, and ``check_power_grid`` finds every shape of VDD and VSS connected. The 41 result pins sit on the right edge from 16.2 to 41.6 um, along the result arbiter, which is 16.1 um from that edge. Global routing put 180 nets on 11,800 um of wire without overflow and used 2.05% of M8. Router violations 41 after the initial route (shorts and spacing on M6 to M8, end-of-line spacing on M2), then 0, no net without routing, 3,964 um of wire on M8 and 487 um on M9. Setup worst slack +1,087.6 ps at WC and +1,420.7 ps at BC, hold +74.4 ps and +33.0 ps, total negative slack 0. ``syn/pnr_report.py`` prints PASS, and ``syn/pnr.py`` ends with exit status 1 because the top level was partial |
+| 4 (``--target finish``) | ``cal_miss_tracker`` with ``syn/pdn_unit.tcl`` (the abstract of its superseded signed-off run) and ``cal_result_arb``, laid out again for the trial | finished layout, 46 minutes of flow steps, 4.2 GB | Floorplan of 173.6 x 136.1 um, both units in one row in pipeline order with 12 um channels. The grid has 100 M7 to M8 vias on the miss tracker and 6 on the result arbiter for each supply, and ``check_power_grid`` finds every shape of VDD and VSS connected. The 41 result pins sit on the right edge from 16.2 to 41.6 um, along the result arbiter, which is 16.1 um from that edge. Global routing put 180 nets on 11,800 um of wire without overflow and used 2.05% of M8. Router violations 41 after the initial route (shorts and spacing on M6 to M8, end-of-line spacing on M2), then 0, no net without routing, 3,964 um of wire on M8 and 487 um on M9. Setup worst slack +1,087.6 ps at WC and +1,420.7 ps at BC, hold +74.4 ps and +33.0 ps, total negative slack 0. ``syn/pnr_report.py`` prints PASS, and ``syn/pnr.py`` ends with exit status 1 because the top level was partial |
 
-The fourth trial holds two connected units. ``cal_result_arb`` was laid out again for it with ``python3 syn/pnr.py --cores 2 --work <work> cal_result_arb`` and signed off with the figures above, in 17 minutes and 1.5 GB. The miss tracker came from its signed-off run. A copy of an abstract needs ``<unit>.lef``, the timing models ``<unit>_typ.lib``, ``<unit>_WC.lib`` and ``<unit>_BC.lib``, and ``6_final.gds`` of the unit's results folder, which the flow's block support and ``syn/config.mk`` read. The command was ``python3 syn/pnr.py --cores 2 --work <work> --partial --target finish cal_fce``. It is the first run whose sign-off report has the worst path between each pair of placed blocks. We also timed those paths after global routing, with the same section of ``syn/signoff.tcl`` sourced in OpenROAD on ``5_1_grt.odb`` with both corners' libraries and the global routing parasitics:
+The fourth trial holds two connected units. ``cal_result_arb`` was laid out again for it with ``python3 syn/pnr.py --cores 2 --work <work> cal_result_arb`` and signed off with the figures above, in 17 minutes and 1.5 GB. The miss tracker came from its signed-off run before the ``DEFAULT_ACTION`` change, now superseded. A copy of an abstract needs ``<unit>.lef``, the timing models ``<unit>_typ.lib``, ``<unit>_WC.lib`` and ``<unit>_BC.lib``, and ``6_final.gds`` of the unit's results folder, which the flow's block support and ``syn/config.mk`` read. The command was ``python3 syn/pnr.py --cores 2 --work <work> --partial --target finish cal_fce``. It is the first run whose sign-off report has the worst path between each pair of placed blocks. We also timed those paths after global routing, with the same section of ``syn/signoff.tcl`` sourced in OpenROAD on ``5_1_grt.odb`` with both corners' libraries and the global routing parasitics:
 
 | Paths | Setup worst slack, WC and BC | Hold worst slack, WC and BC |
 |---|---|---|
@@ -352,7 +352,7 @@ We estimated the die of the whole engine with the floorplan function of ``syn/pn
 | ``cal_parser`` | about 133 um | estimated from 50,402 cells at 0.14 um2 a cell, the figure of the laid-out units |
 | ``cal_hash`` | 105.1 um | core of its first attempt (11,043 um2) |
 | ``cal_flow_cache`` | 375.5 um | floorplan step of a unit run with both state banks placed, not yet finished when this was written |
-| ``cal_miss_tracker`` | 103.9 um | LEF of its abstract |
+| ``cal_miss_tracker`` | 103.9 um | LEF of its abstract before the ``DEFAULT_ACTION`` change (104.4 um in the latest run) |
 | ``cal_rule_search`` | 594.4 um | core of its first attempt (353,285 um2), before the registered store rows |
 | ``cal_frag_table`` | about 210 um | estimated from 52,570 cells and 36 register file macros of at most 281 um2 |
 | ``cal_update_ctrl`` | 81.7 um | 3,003 um2 at 45% in its second attempt |
@@ -376,7 +376,7 @@ Each line is a missed target, a failing test, an unbuilt feature or a known weak
 - Layout is closed with the unit or block grid for ``cal_result_arb``, ``cal_miss_tracker``, ``cal_regs`` and the blocks ``cal_cache_state_bank``, ``cal_frag_park_bank`` and ``cal_parser_walk`` only. ``cal_update_ctrl`` missed after two attempts (its best run reached detailed routing). ``cal_rule_search`` and ``cal_hash`` were stopped for time in their first attempts, in detailed placement and in detailed routing, and the RTL changes that each needed before a second attempt are made (see below), but neither has been laid out again. The parser block ``cal_parser_tail``, the rule search block ``cal_search_match``, and the unit runs of ``cal_parser``, ``cal_flow_cache``, ``cal_frag_table`` and ``cal_rule_search`` with their blocks placed, are still to be made. The first attempt at ``cal_flow_cache`` stopped in clock tree synthesis with hold failing by up to 601 ps at its RAM macros (see Layout results). The top assembly has been tried on ``cal_miss_tracker`` and ``cal_result_arb`` to a finished layout, not signed off because it is partial, and the router's time on the whole die is estimated at about 14 hours for its initial route on 2 threads (see Layout results). The gate-level netlist test and the reset check from X of the release rules have not been run on a laid-out netlist.
 - ``cal_rule_search`` registers the rule store rows, the group mask and the action RAM entry that it sends to the update controller, so ``search_update_bank_rdata``, which missed setup by 216 ps after placement repair in the first layout of the unit, ``search_update_mask_rdata`` and ``search_update_act_rdata`` start at flops, and the update controller takes each one cycle later. ``search_arb_act_data`` still leaves straight from the action RAM, because it feeds the result port register in cycle 11 of a hit and a register would lengthen the hit latency. It had +1,515.1 ps to +1,604.8 ps before placement with the other two ports, in the run before the split, and has not been timed since. The unit is now laid out with ``cal_search_match`` as a block. Neither the block nor the unit has been laid out since the split. On this RTL ``make lint``, ``make elab``, the eight ``search_*`` tests, ``fce_rule_update``, ``fce_rule_update_hitless`` (largest commit 814 cycles, against 812 before), ``fce_coh_update_stale_fill``, ``fce_coh_update_index_reuse``, ``fce_held_update``, ``fce_capacity_seed2`` and both ``update_ctrl`` proofs of ``make formal`` passed. ``fce_relocate``, ``fce_capacity_seed1`` and ``3`` and ``make mutants-check`` for the rule search and update controller rows have not been run on it.
 - The register read of ``cal_hash`` now comes from a register loaded in the setup phase of the APB transfer, so no port path ends at its read data, and reads keep one wait state. ``make synth SYN_TOP=cal_hash`` gives +522.2 ps, against +351.6 ps before. Its worst path is now the cache set hash from ``parser_result_s7`` to ``hash_cache_set_s7``, an input-to-output path that keeps 40% of the cycle in a unit run. The read path lost about 375 ps between synthesis and global routing in the first attempt, so the set hashes may come to about +150 ps after layout. The unit has not been laid out again.
-- The parser blocks now register their outputs inside them (the S3 and S6 walk registers in ``cal_parser_walk``, the S7 result register in ``cal_parser_tail``). The first layout of ``cal_parser_walk``, with the walk register outside, missed setup at the slow corner by 66.3 ps on ``walk_q`` to ``walk_out``, and the second signed off with +242.9 ps. ``cal_parser_tail`` has been laid out to 90% of its initial route and stopped there for time (see Layout results).
+- The parser blocks now register their outputs inside them (the S3 and S6 walk registers in ``cal_parser_walk``, the S7 result register in ``cal_parser_tail``). The first layout of ``cal_parser_walk``, with the walk register outside, missed setup at the slow corner by 66.3 ps on ``walk_q`` to ``walk_out``. With the register inside, the block signs off with +214.9 ps at the slow corner (``make pnr`` block step, see Layout results). ``cal_parser_tail`` has been laid out to 90% of its initial route and stopped there for time (see Layout results).
 - ``cal_frag_table`` now registers ``FRAG_TIMEOUT``, ``FRAG_PRESCALE`` and ``EXCEPTION_ACTION`` at its input, compares the way ages with the timeout in the cycle before D, and decides an allocation without the park lists. Before the change, ``python3 syn/pnr.py --target synth --cores 2 --work build/pnr_sizes cal_frag_table`` gave -493.1 ps (TNS -17,733.6 ps) for the rest of the unit, on a path from ``cfg`` (``FRAG_TIMEOUT``) through the age compare, the way choice at D and an unbuffered inverter of high fanout to the search start of a park bank. Its only input-to-output paths ran from ``cfg`` to ``frag_cache_tag_d`` (+10.9 ps), ``frag_cache_tag_valid_d``, ``frag_cache_bypass_d`` and ``frag_arb_result_s10``, and the new register now ends each of them. The worst path that did not start at ``cfg`` ran from one park bank's output through the allocation at D and the sweep check into the other bank (+132.4 ps in the 40% of the cycle between two block port budgets). The changed RTL has not been through that command yet, so its slack before placement is not known, and the unit has not been laid out.
 - The platform gives M8 and M9 no wire resistance or capacitance. ``syn/rc_top.tcl`` takes M7's figures for both in the top level's estimates before extraction, which is not a measured figure. Sign-off reads the extracted parasitics, whose rules cover both layers.
 - In the trial of ``cal_parser`` with its sub-unit placed, ``check_power_grid`` found three unconnected M1 rail pieces of about 1.4 um per supply after the grid was built. ``syn/pdn_unit.tcl`` now removes row pieces that no strap pair crosses, which would remove such pieces, but the parser case was not run again and no unit with blocks has been through a finished layout. The flow does not run that check, so a cell placed on such a piece would go unnoticed.
