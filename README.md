@@ -166,7 +166,7 @@ Every figure below names the target that measured it. The test, formal and mutan
 | Hit ratio on the capacity trace (19,953 flows, 200,000 headers) | 90% or more | 90.02%, met by a margin of 0.02% (see Known issues) | ``make test`` (``fce_zipf_capacity``) |
 | Hit ratio on the Zipf flow-order trace, cold cache (328 flows) | none | 98.4% | ``make test`` (``fce_zipf_order``) |
 | Probes per search, capacity trace and Zipf trace | none | 16.0 and 15.7 | ``make test`` (``fce_zipf_capacity``, ``fce_zipf_order``) |
-| Input stall cycles with 85% result readiness | none | 131,349 in 200,000 headers, 2,693 in 20,000 | ``make test`` (``fce_zipf_capacity``, ``fce_zipf_order``) |
+| Input stall cycles with 85% result readiness | none | 131,013 in 200,000 headers, 2,649 in 20,000 | ``make test`` (``fce_zipf_capacity``, ``fce_zipf_order``) |
 | Parked fragment released after its first fragment's result, largest, dense stream | 1,024 cycles (test plan) | 30 cycles | ``make test`` (``fce_frag_dense``) |
 | Input stall cycles, two-fragment datagrams whose first fragments hit, both pieces in one set, 4,000 headers at 77.5% and at 100% of cycles | none | 6 and 14 (see Known issues) | ``make test`` (``fce_frag_rate``) |
 | New series refused while every way of their set is reserved by a held first fragment | ``FRAG_SET_FULL`` as the model predicts | 3 refusals in 3 rounds, every result equal to the model | ``make test`` (``fce_frag_stale_wb``) |
