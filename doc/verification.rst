@@ -1502,7 +1502,7 @@ These step times add up to 4,959 s (83 minutes) at two jobs, and their CPU times
 Status
 ------
 
-The last ``.ci/run`` on a clean clone of this tree ran all 134 tests of ``dv/tests.list``, lint, elab, the 12 proofs and the 30 mutant rows, and passed every check (205 passed, none failed, in 679 s, with a layout and ``make synth`` running beside it). ``dv/known_failures.txt`` is empty. Its figures are in the README.
+The last ``.ci/run`` on a clean clone of this tree ran all 134 tests of ``dv/tests.list``, lint, elab, the 12 proofs and the 30 mutant rows, and passed every check (205 passed, none failed, in 552 s on 8 cores with no other build running). ``dv/known_failures.txt`` is empty. Its figures are in the README.
 
 Earlier, every test in ``dv/tests.list`` was run by ``.ci/run`` (``make test``) on a clean clone of the release, with every checker of ``dv/tb_*.f`` bound and random initial state. All 115 tests passed. The figures below come from that run.
 
