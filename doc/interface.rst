@@ -478,7 +478,7 @@ Results
 
 The last three rows are described under Fragment Table.
 
-A result with a nonzero exception code never carries a rule's action, and its header is never cached. The action of a hit or miss is read from the action RAM once, when the header's rule is known, so a later rule that reuses the index cannot change it. A write to ``DEFAULT_ACTION`` or ``EXCEPTION_ACTION`` applies to every header accepted after the write completes. For headers in flight at that time it may or may not apply, so a test that writes them under traffic accepts either value for those headers. A non-first fragment whose series result is known takes the action that the series' first fragment left with, which a later ``DEFAULT_ACTION`` write does not change.
+A result with a nonzero exception code never carries a rule's action, and its header is never cached. The action of a hit or miss is read from the action RAM once, when the header's rule is known, so a later rule that reuses the index cannot change it. A write to ``DEFAULT_ACTION`` or ``EXCEPTION_ACTION`` applies to every header accepted after the write completes. For headers in flight at that time it may or may not apply, so a test that writes them under traffic accepts either value for those headers. A non-first fragment of a series whose first fragment left without an exception takes that fragment's action, which a later ``DEFAULT_ACTION`` write does not change.
 
 Result Order
 ------------

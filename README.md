@@ -406,7 +406,7 @@ Each line is a missed target, a failing test, an unbuilt feature or a known weak
 - ``syn/synth.py`` run on a unit alone ends with a failure for the missing reset synchronizer flops, which exist only in ``cal_fce``. Its figures are still printed.
 - The build targets are met with little margin on a loaded host. In the last ``.ci/run`` the clean build of ``tb_fce`` took 169 s on a quiet host and 234 s beside a layout and ``make synth`` (load average up to 14.8), against 5 minutes, and the slowest mutant copy (M01, ``tb_parser``) took 116 s and 177 s, against 3 minutes.
 - ``dv/scripts/run_coverage.py`` still builds ``tb_frag`` at ``-O0``, for a reason that no longer holds since its per-cycle task became a class task. An instrumented build at a higher level has not been measured.
-- The fragment part of the reference model takes ``EXCEPTION_ACTION`` for the non-first fragments of an exception series from the first fragment's acceptance, and checks a parked fragment that leaves with ``FRAG_TIMEOUT`` against the register value at its transfer, while the specification applies a write to every header accepted after it. A test that writes ``EXCEPTION_ACTION`` while fragments wait on their series could therefore fail on a correct design. No test does, and ``fce_action_exception`` writes it only around unfragmented traffic.
+- The fragment part of the reference model gives the non-first fragments of a series whose result is a parser code the ``EXCEPTION_ACTION`` value at the first fragment's acceptance, and checks a parked fragment that leaves with ``FRAG_TIMEOUT`` against the register value at its transfer, while the specification applies a write to every header accepted after it completes. A test that writes ``EXCEPTION_ACTION`` while such a series is live, or while fragments are parked, could therefore fail on a correct design. No test does, and ``fce_action_exception`` writes it only around unfragmented traffic.
 - The scoreboard does not accept a changed ``DEFAULT_ACTION`` or ``EXCEPTION_ACTION`` value for a result transferred in the cycle in which the write completes, which the specification would allow for a header in flight. The result port register is loaded before that cycle, so the engine cannot offer it.
 - The tests check the offer of timed-out parked fragments only against a margin of 256 cycles after the latest cycle in which their series must be freed, not against the tighter bound that ``doc/interface.rst`` gives from the cycle of the free, which is not visible at the ports for a free by the sweep.
 - No test writes ``EXCEPTION_ACTION`` while fragments are parked, time out or take an exception series' code, so those paths of the fragment table follow the write rule by reading of the RTL only.
